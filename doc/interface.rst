@@ -1,0 +1,758 @@
+Houilles-LVP interface specification
+====================================
+
+Houilles-LVP predicts the values of loads for a two-thread RV64 core. Rename
+sends up to three lookups per cycle and receives a response for each exactly
+three cycles later. The load pipes send up to three writebacks per cycle, and
+the block reports the oldest mispredicted load of each thread in the next
+cycle. The ROB sends up to two commits and one flush per thread per cycle, and
+only committed loads train the predictor. No port has backpressure. Software
+controls the block through an APB4 slave.
+
+Every number that verification needs is given in this document. Sizes are the
+defaults of ``hlv_cfg_t`` in ``hlv_pkg`` (configuration ``HlvCfgDefault``).
+
+Clock, reset and ready
+----------------------
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``. You must release ``rst_ni`` synchronously to ``clk_i``.
+
+``ready_o`` is low while ``rst_ni`` is low and rises at the first rising edge of
+``clk_i`` at which ``rst_ni`` is high. A transfer on any port (lookup,
+writeback, commit, flush or APB) is taken only in a cycle in which
+``ready_o`` is high. Transfers presented while ``ready_o`` is low are ignored
+and produce no response, report or count.
+
+A reset does the following:
+
+- Every VPQ entry is freed and both training queues are emptied.
+- Lookups in flight get no response (``valid`` stays low in the cycles where
+  their responses would have been), and a mispredict report in flight is lost.
+- Every register returns to its reset value and every event counter to zero.
+  Invalidation commands that were active or pending are dropped, because the
+  initialization sweep below removes every line anyway.
+- The table arrays are not reset. In the first 128 cycles in which
+  ``ready_o`` is high, the initialization sweep clears every line and every
+  confidence counter. ``STATUS.INIT_BUSY`` reads 1 during the sweep, and
+  every lookup presented in it gets the reason ``initializing`` and no VPQ
+  entry.
+
+Because the logic behind the writeback port cannot compare values while it
+is in reset, you must treat as mispredicted every load that consumed a
+prediction and whose writeback was presented while ``ready_o`` was low or in
+the cycle before ``ready_o`` fell. A writeback presented after the reset finds
+no VPQ entry, and if it consumed a prediction it is reported as a mispredict
+(see `Writeback`_).
+
+Ports
+-----
+
+The request and response structs are type parameters of ``hlv_top``. The
+defaults are declared in ``hlv_pkg``. A replacement type must keep every field
+named below with the same width. ROB ids are 9 bits: an 8-bit index and a
+wrap bit (bit 8).
+
+.. list-table:: Ports of hlv_top
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous reset, active low
+   * - ``ready_o``
+     - out
+     - logic
+     - Transfers are taken only while high
+   * - ``lookup_req_i[2:0]``
+     - in
+     - ``hlv_lookup_req_t``
+     - Lookup requests, one per port
+   * - ``lookup_rsp_o[2:0]``
+     - out
+     - ``hlv_lookup_rsp_t``
+     - Response to the request of the same port three cycles earlier
+   * - ``wb_req_i[2:0]``
+     - in
+     - ``hlv_wb_req_t``
+     - Load writebacks
+   * - ``mispredict_o[1:0]``
+     - out
+     - ``hlv_mispredict_t``
+     - Oldest mispredicted writeback of each thread, one cycle after it
+   * - ``commit_req_i[1:0]``
+     - in
+     - ``hlv_commit_req_t``
+     - Committed loads, port 0 older than port 1 within a thread
+   * - ``flush_req_i[1:0]``
+     - in
+     - ``hlv_flush_req_t``
+     - Flush of thread 0 and thread 1
+   * - ``psel_i`` ... ``pslverr_o``
+     - 
+     - APB4
+     - Register port, see `Registers`_
+
+.. list-table:: Transaction fields
+   :header-rows: 1
+   :widths: 22 18 8 52
+
+   * - Struct
+     - Field
+     - Bits
+     - Meaning
+   * - ``hlv_lookup_req_t``
+     - ``valid``
+     - 1
+     - Request present
+   * -
+     - ``thread``
+     - 1
+     - Hardware thread
+   * -
+     - ``domain``
+     - 6
+     - Software domain
+   * -
+     - ``pc``
+     - 64
+     - Load PC
+   * -
+     - ``rob_id``
+     - 9
+     - ROB id of the load
+   * - ``hlv_lookup_rsp_t``
+     - ``valid``
+     - 1
+     - Response present
+   * -
+     - ``predicted``
+     - 1
+     - ``value`` is a prediction
+   * -
+     - ``reason``
+     - 3
+     - ``hlv_reason_e``, see `Lookup`_
+   * -
+     - ``vpq_valid``
+     - 1
+     - The load holds a VPQ entry
+   * -
+     - ``vpq_idx``
+     - 6
+     - Index of that entry, zero when ``vpq_valid`` is low
+   * -
+     - ``rob_id``
+     - 9
+     - ROB id of the request
+   * -
+     - ``value``
+     - 64
+     - Predicted value, zero when ``predicted`` is low
+   * - ``hlv_wb_req_t``
+     - ``valid``, ``thread``
+     - 1, 1
+     - Writeback present, thread
+   * -
+     - ``vpq_idx``, ``rob_id``
+     - 6, 9
+     - Entry and ROB id from the load's response
+   * -
+     - ``consumed``
+     - 1
+     - The load's dependents used the predicted value
+   * -
+     - ``value``
+     - 64
+     - Actual loaded value
+   * - ``hlv_mispredict_t``
+     - ``valid``, ``rob_id``, ``vpq_idx``
+     - 1, 9, 6
+     - Report of the mispredicted writeback
+   * - ``hlv_commit_req_t``
+     - ``valid``, ``thread``, ``vpq_idx``, ``rob_id``
+     - 1, 1, 6, 9
+     - Commit of a load that holds a VPQ entry
+   * - ``hlv_flush_req_t``
+     - ``valid``, ``rob_id``
+     - 1, 9
+     - Squash every instruction of the thread at or after ``rob_id``
+
+ROB age
+~~~~~~~
+
+Two ROB ids ``a`` and ``b`` of one thread compare by their wrap bits: if the
+wrap bits are equal, ``a`` is older when its index is lower; if they differ,
+``a`` is older when its index is higher. An id is squashed by a flush at
+``f`` when it is not older than ``f``. The core must never have more than 256
+instructions of one thread in flight.
+
+Lookup
+------
+
+A request presented in cycle *t* is answered in cycle *t* + 3 on the same port,
+with the request's ``rob_id``. Every request that is taken gets exactly one
+response, unless a flush kills it (see `Flush`_) or a reset intervenes.
+
+Hashing
+~~~~~~~
+
+The set index is ``pc[8:1]``, the bank is ``pc[3:1]``, and the partial tag is
+the XOR of the 10-bit chunks of ``pc >> 9``:
+``pc[18:9] ^ pc[28:19] ^ pc[38:29] ^ pc[48:39] ^ pc[58:49] ^ pc[63:59]``.
+Bit 0 of the PC is not used.
+
+Reasons
+~~~~~~~
+
+The reason is the first of the following that applies, checked in this order.
+
+.. list-table:: Response reasons
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - When
+   * - 1
+     - ``off``
+     - ``CTRL.ENABLE`` is 0 in cycle *t*. No VPQ entry.
+   * - 2
+     - ``initializing``
+     - The initialization sweep runs in cycle *t*. No VPQ entry.
+   * - 3
+     - ``suppressed``
+     - The request's domain is in the active or pending invalidation mask in
+       cycle *t*. No VPQ entry.
+   * - 4
+     - ``no VPQ entry``
+     - The thread has no free VPQ entry for this request. No VPQ entry.
+   * - 5
+     - ``bank conflict``
+     - The request lost a read port (see `Read ports`_). It keeps its VPQ
+       entry and trains at commit.
+   * - 6
+     - ``tag miss``
+     - No line matches.
+   * - 7
+     - ``low confidence``
+     - A line matches but its best counter is below the threshold.
+   * - 0
+     - ``predicted``
+     - The response carries a predicted value.
+
+VPQ admission
+~~~~~~~~~~~~~
+
+The VPQ has 64 entries: 16 reserved for each thread and a shared pool of 32,
+of which each thread may hold at most 16 in either sharing mode. A thread can
+therefore hold 32 entries whether or not the other thread runs, and the
+entries are split statically: thread 0 uses indices 0 to 31 and thread 1
+uses indices 32 to 63. The limit of 16 pool entries per thread in shared mode
+keeps a streaming thread from taking the pool from the other thread.
+
+The lookups of one thread in one cycle are admitted in port order. A request
+gets an entry if its thread has a free entry left after the lower ports of the
+cycle have taken theirs. Which free index it gets is not specified, but it is
+always within the thread's range and not held by another load. An entry freed
+by a commit or flush in cycle *t* can be given to a lookup in cycle *t* + 1.
+
+An entry is held from the request until its load is committed or squashed,
+including when the response reason is ``bank conflict``, ``tag miss`` or
+``low confidence``.
+
+Read ports
+~~~~~~~~~~
+
+The table is organized as 256 sets of 4 ways in 8 banks (``pc[3:1]``). Each
+bank is split in two halves: half 0 holds ways 0 and 1, half 1 holds ways 2
+and 3. Every half-bank has one read port per thread, so lookups of different
+threads never compete for a port.
+
+In partitioned mode a lookup of thread *T* reads half *T* of its bank. In
+shared mode it reads both halves. A request needs its read ports when it is
+admitted to the VPQ. Requests of one thread with equal domain, set and tag
+share one read and get the same outcome. Other requests of the thread that
+need a port of the same half-bank conflict: the lower port wins, and a request
+that needs two halves gets both or neither.
+
+A lookup can also lose a port to a training operation or a walk operation of
+its thread's port, but only when that operation is urgent (see `Training`_ and
+`Invalidation walk`_). It never loses a port to the other thread or to a
+non-urgent operation.
+
+Match and prediction
+~~~~~~~~~~~~~~~~~~~~
+
+A line matches when it is valid, its owner thread equals the request's thread,
+and its domain and tag equal the request's. Only the ways that the request
+reads are searched. A request never matches more than one line.
+
+Each line holds up to four values. Slot 0 holds the youngest value, and the
+valid slots are always slots 0 to ``count - 1``. Each slot has a 10-bit
+outcome history. Each thread has four tables of 1024 confidence counters, one
+per slot, and slot *i* of a line uses counter ``table[i][history[i]]`` of the
+line's thread. Counters are 5 bits. In the 4-bit profile a counter above 15
+reads as 15.
+
+Among the valid slots, the one with the highest counter wins, and a tie goes
+to the lower slot. The lookup predicts the winner's value if its counter is at
+least the threshold: 9 in the 4-bit profile and 16 in the 5-bit profile. In
+last-value mode only slot 0 is considered.
+
+Visibility of training
+~~~~~~~~~~~~~~~~~~~~~~
+
+A lookup presented in cycle *t* sees every line write that lands in cycle
+*t* + 1 or earlier, and every counter write that lands in cycle *t* or
+earlier. A training update writes its line in cycle *w* and its counters in
+cycle *w* + 1, so a lookup presented in cycle *w* - 1 sees the new line with
+the counters as they were before the update. Writes are never torn: a lookup
+sees each line either wholly before or wholly after each write.
+
+For a commit in cycle *c* that is not dropped, *w* is at least *c* + 4 and
+at most *c* + 202 (see `Training`_). Updates of one thread are written in
+commit order.
+
+Writeback
+---------
+
+A writeback of thread *T* in cycle *w* is checked against entry ``vpq_idx``.
+The check passes when the entry is held by a load of thread *T* with an equal
+``rob_id`` and that load's response has been given (cycle *t* + 3 or later).
+
+.. list-table:: Writeback outcomes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Check passes, lookup predicted, ``consumed`` set, values differ
+     - Mispredict. The value is stored for training.
+   * - Check passes, ``consumed`` set, lookup did not predict
+     - Protocol error, counted, and reported as a mispredict.
+   * - Check passes, any other case
+     - The value is stored for training. Not reported.
+   * - Check fails, ``consumed`` set
+     - Protocol error, counted, and reported as a mispredict. No entry changes.
+   * - Check fails, ``consumed`` clear
+     - Protocol error, counted. No entry changes.
+   * - A flush of thread *T* in cycle *w* squashes ``rob_id``
+     - Ignored entirely: no report, no count, no entry change.
+
+Values are compared on all 64 bits. A second writeback of the same load is
+checked again and replaces the stored value. If two writebacks of the same
+load arrive in one cycle, the stored value is either of them.
+
+For each thread, the mispredicts of cycle *w* are ranked by ROB age, and the
+oldest is reported in cycle *w* + 1 with its ``rob_id`` and ``vpq_idx``.
+``mispredict_o[T].valid`` is high for that one cycle only.
+
+Commit
+------
+
+A commit of thread *T* in cycle *c* is checked like a writeback. A commit
+whose check fails is ignored and counted as a protocol error. A commit whose
+check passes frees the entry at the end of cycle *c*. If the load was written
+back in an earlier cycle, the commit is counted (``COMMITTED``, and
+``CORRECT`` or ``INCORRECT`` if the lookup predicted) and its update is passed
+to the thread's training queue. If it was not written back in an earlier
+cycle, it is counted as a protocol error and does not train. A commit in the
+same cycle as a flush that squashes it is ignored.
+
+Two commits of one thread in one cycle are taken in port order. A commit of a
+load whose lookup was refused an entry is not possible, because such a load
+has no VPQ index.
+
+Flush
+-----
+
+A flush of thread *T* in cycle *f* frees every VPQ entry of thread *T* whose
+ROB id is squashed by the flush id, at the end of cycle *f*. It also kills
+every lookup of thread *T* presented in cycles *f* - 2 to *f* whose ROB id is
+squashed: such a lookup gets no response and is not counted. A flush never
+changes an entry, a lookup or a report of the other thread. Training updates
+are never flushed, because they come from committed loads.
+
+Training
+--------
+
+Queue
+~~~~~
+
+A commit that trains places its update in a two-entry input stage of its
+thread in cycle *c* + 1. In that cycle the oldest update of the thread,
+whether in the queue or the input stage, can issue. The rest of the input
+stage enters the thread's 16-entry queue at the end of cycle *c* + 1,
+counting the space freed by an issue from the queue in that cycle. An update
+that does not fit is dropped and counted as ``DROP_QUEUE_FULL``. With these
+rules a thread's 32 VPQ entries committed at two per cycle drain with no
+drop when the thread's training is not blocked.
+
+Issue
+~~~~~
+
+Each thread issues at most one update per cycle, oldest first. An update of a
+domain that is in the active or pending invalidation mask when it is the
+oldest is dropped without issue and counted as ``DROP_SUPPRESSED``. An update
+needs the read port of its thread for the halves of its bank that its sharing
+mode allows (one half in partitioned mode, both in shared mode) and the
+write ports of those halves three cycles later. Only one training or walk
+operation is issued per half-bank per cycle.
+
+The oldest update of a thread becomes urgent when it has waited 8 cycles or
+when the thread's queue holds 12 or more updates. Priorities for a read port
+of thread *T*, highest first:
+
+#. an urgent walk operation that uses thread *T*'s port,
+#. an urgent update of thread *T*,
+#. lookups of thread *T*, lower port first,
+#. a non-urgent update of thread *T*,
+#. a non-urgent walk operation that uses thread *T*'s port.
+
+When updates of both threads need the write ports of one half-bank, the
+thread that lost the last such contest goes first. An urgent update therefore
+issues within 3 cycles of becoming urgent, an update is written within 11
+cycles of becoming the oldest, and an update that enters the input stage
+with 17 updates ahead of it is written within 18 x 11 + 4 cycles. The bound
+from commit to line write is therefore 202 cycles, and the counters follow
+one cycle later.
+
+Update rule
+~~~~~~~~~~~
+
+An update carries the lookup's outcome. If the lookup matched a line, the
+update names that way and the line's generation. The update applies to that
+line when the way is valid, among the ways that the update's mode allows,
+and still holds the same generation, owner, domain and tag. Otherwise it is
+dropped as stale (``DROP_STALE``).
+
+If the lookup missed or lost a read port, the update searches the allowed
+ways for a matching line. If it finds one, it updates it. If not, it
+allocates a new line (see `Replacement`_).
+
+For an update of an existing line, each valid slot is compared with the
+actual value on all 64 bits. In last-value mode only slot 0 is compared.
+
+- A matching slot shifts 1 into its history and its counter is incremented,
+  saturating at 15 in the 4-bit profile and 31 in the 5-bit profile.
+- Every other compared slot shifts 0 into its history and its counter is
+  decreased by the penalty (3 in the 4-bit profile, 16 in the 5-bit profile),
+  stopping at zero.
+- The counter read before the update is clamped to the profile's maximum
+  first, so a counter of 31 in the 4-bit profile is updated from 15.
+- The counter updated for slot *i* is ``table[i][old history of slot i]``.
+- If no slot matched in last-four mode, the values and their (shifted)
+  histories move one slot older, the value in slot 3 is dropped if the line
+  held four, and the actual value enters slot 0 with history zero. The value
+  count grows by one up to four.
+- If slot 0 did not match in last-value mode, the actual value replaces slot
+  0 with history zero. The other slots are unchanged.
+
+A new line has the owner thread, domain and tag of the update, the
+generation of the way's previous line plus one (modulo 16), one value (the
+actual value in slot 0) and history zero. Allocation changes no counter.
+
+Replacement
+~~~~~~~~~~~
+
+In partitioned mode thread 0 owns ways 0 and 1 and thread 1 owns ways 2 and 3
+of every set, and each thread searches, matches and allocates only in its own
+ways. In shared mode both threads use all four ways, and each thread has an
+occupancy cap ``CAPS.CAPn`` from 0 to 4 that limits how many ways of one set
+it may hold. The cap applies per set, so that a thread at its cap always has
+a line of its own in the set to replace.
+
+The candidate ways of an allocation are:
+
+- partitioned mode: the thread's two ways;
+- shared mode, fewer of the thread's lines in the set than its cap: all four
+  ways;
+- shared mode, at or above the cap: the thread's own lines in the set.
+
+If there is no candidate (a cap of 0), the allocation is refused and counted
+as ``REFUSALS``. Otherwise the victim is the lowest invalid candidate, then
+the lowest candidate whose NRU bit is clear, then the lowest candidate.
+Every update that finds its line or allocates one sets that way's NRU bit,
+one cycle after it issues, even if an invalidation later stops its write.
+If the bits of all of the thread's allowed ways (its two ways in partitioned
+mode, all four in shared mode) would then be set, those other than the
+written way are cleared.
+
+Per-thread occupancy counts the valid lines of each owner. It is exact at
+every cycle boundary and is read from ``OCC0`` and ``OCC1``.
+
+Ordering
+~~~~~~~~
+
+Updates of one thread apply in commit order, and every update sees the
+effect of all earlier updates of every thread that were written before it
+was issued or are in flight ahead of it. When both threads train one set in
+shared mode, either order can occur, and the outcome is that of one of the
+two orders. A lookup that meets a training write of its own line sees the
+line wholly before or wholly after the write, as stated in `Visibility of
+training`_.
+
+Modes
+-----
+
+The mode fields are in ``CTRL`` and ``CAPS``. A change written in cycle *a*
+applies to lookups presented in cycle *a* + 1 or later and to updates issued
+in cycle *a* + 1 or later. Lookups and updates already in flight finish
+under their old mode.
+
+.. list-table:: Mode changes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Change
+     - Effect
+   * - ``ENABLE`` to 0
+     - Lookups get ``off`` and take no VPQ entry. Loads already holding
+       entries are validated, committed and trained as usual.
+   * - ``LAST_VALUE``
+     - Lines keep all their values. Last-value mode looks at and trains slot
+       0 only.
+   * - ``PROFILE``
+     - Counters keep their values, clamped when read.
+   * - ``SHARING`` to partitioned
+     - Applies at once. A walk that invalidates every line outside its
+       owner's ways is started, or queued behind the running walk.
+   * - ``SHARING`` to shared
+     - Applies when no partition walk is running or pending. Until then
+       ``STATUS.SHARING_PENDING`` reads 1. This keeps a thread from holding
+       two matching lines after a quick change back and forth.
+   * - ``CAPS``
+     - Applies to later allocations. Lines above a lowered cap stay until
+       replaced.
+
+Invalidation walk
+-----------------
+
+Writing a domain number to ``INVAL`` adds it to the pending mask. When no walk
+runs, the pending mask (with a queued partition request) becomes the walk's
+mask in the next cycle and the pending mask clears. A walk visits sets 0 to
+255 in order and invalidates every valid line whose domain is in its mask,
+and, for a partition walk, every line outside its owner's ways. Occupancy
+counts follow. Lookups continue during the walk.
+
+From the cycle after the ``INVAL`` write (cycle *a*) until the walk of that
+domain has ended, lookups of the domain get ``suppressed`` and its training
+updates are dropped as ``DROP_SUPPRESSED``. This includes updates already
+issued that would write their line in cycle *a* + 2 or later. A line written
+earlier is removed by the walk, so a domain reused after its walk ends finds
+none of its earlier lines.
+
+A walk operation needs the read ports of both halves of its bank from thread
+``set[0]``'s read copy, and their write ports three cycles later. It has the
+lowest priority until it has waited 8 cycles, after which it has the highest.
+Each operation issues within 9 cycles, so a walk ends within 256 x 9 + 4 =
+2308 cycles of starting. ``STATUS.WALK_BUSY`` reads 1 from the cycle after a
+command until the last walk ends.
+
+Registers
+---------
+
+The APB4 slave has no wait states and a 12-bit byte address. Registers are 32
+bits wide. ``PREADY`` follows ``ready_o``. Writes honour ``PSTRB`` byte by
+byte. ``PSLVERR`` is returned, and the access has no effect, for an address
+that is not in the map, an address that is not a multiple of 4, a write to a
+read-only register, and any access with ``PPROT[0]`` clear (unprivileged).
+A read of a write-only register returns 0.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x484C5650
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000004
+     - [0] ``ENABLE``, [1] ``LAST_VALUE`` (1 last value, 0 last four),
+       [2] ``PROFILE`` (1 5-bit, 0 4-bit), [3] ``SHARING`` (1 shared,
+       0 partitioned)
+   * - 0x008
+     - ``CAPS``
+     - RW
+     - 0x00000202
+     - [2:0] ``CAP0``, [10:8] ``CAP1``, ways per set in shared mode. A value
+       above 4 is stored as 4.
+   * - 0x00C
+     - ``INVAL``
+     - WO
+     - 
+     - [5:0] ``DOMAIN``, taken when ``PSTRB[0]`` is set
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0x00000001
+     - [0] ``INIT_BUSY``, [1] ``WALK_BUSY``, [2] ``WALK_PENDING``,
+       [3] ``SHARING_EFFECTIVE``, [4] ``SHARING_PENDING``
+   * - 0x014
+     - ``CLEAR``
+     - WO
+     - 
+     - Writing 1 to bit 0 clears every event counter, including the events
+       of that cycle
+   * - 0x020
+     - ``WALK_MASK_LO``
+     - RO
+     - 0
+     - Domains 0 to 31 of the running walk
+   * - 0x024
+     - ``WALK_MASK_HI``
+     - RO
+     - 0
+     - Domains 32 to 63 of the running walk
+   * - 0x028
+     - ``PEND_MASK_LO``
+     - RO
+     - 0
+     - Pending domains 0 to 31
+   * - 0x02C
+     - ``PEND_MASK_HI``
+     - RO
+     - 0
+     - Pending domains 32 to 63
+   * - 0x030
+     - ``OCC0``
+     - RO
+     - 0
+     - [10:0] valid lines owned by thread 0
+   * - 0x034
+     - ``OCC1``
+     - RO
+     - 0
+     - [10:0] valid lines owned by thread 1
+   * - 0x100 + 0x100 *T* + 8 *i*
+     - ``CNT`` *i* ``_LO``
+     - RO
+     - 0
+     - Bits 31:0 of counter *i* of thread *T*
+   * - 0x104 + 0x100 *T* + 8 *i*
+     - ``CNT`` *i* ``_HI``
+     - RO
+     - 0
+     - Bits 47:32 of counter *i* of thread *T*
+
+Event counters
+~~~~~~~~~~~~~~
+
+Every counter is 48 bits and wraps. Reading ``_LO`` copies bits 47:32 of the
+same counter into a holding register, and reading ``_HI`` returns the holding
+register, so a read of ``_LO`` followed by ``_HI`` is atomic. A lookup is
+counted in the cycle of its response, a commit in its own cycle, and an
+update when it is dropped or written.
+
+.. list-table:: Event counters, index *i*
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - *i*
+     - Name
+     - Counts
+   * - 0
+     - ``LOOKUPS``
+     - Responses with ``valid`` set
+   * - 1
+     - ``PREDICTIONS``
+     - Responses with ``predicted`` set
+   * - 2
+     - ``CORRECT``
+     - Committed loads whose lookup predicted the written-back value
+   * - 3
+     - ``INCORRECT``
+     - Committed loads whose lookup predicted another value
+   * - 4
+     - ``COMMITTED``
+     - Commits that passed the check and were written back
+   * - 5 to 11
+     - ``RSN_OFF`` ... ``RSN_LOW_CONF``
+     - Responses with reason code *i* - 4 (``off``, ``initializing``,
+       ``suppressed``, ``no VPQ entry``, ``bank conflict``, ``tag miss``,
+       ``low confidence``). ``RSN_NO_VPQ`` also counts the loads that go
+       untrained for lack of a VPQ entry.
+   * - 12
+     - ``DROP_QUEUE_FULL``
+     - Updates dropped because the training queue was full
+   * - 13
+     - ``DROP_STALE``
+     - Updates dropped by the generation check
+   * - 14
+     - ``DROP_SUPPRESSED``
+     - Updates dropped because their domain was being invalidated
+   * - 15
+     - ``DROP_PROTOCOL``
+     - Writebacks and commits that failed their check, and commits without
+       a writeback
+   * - 16
+     - ``ALLOCATIONS``
+     - New lines written
+   * - 17
+     - ``REFUSALS``
+     - Allocations refused for lack of a candidate way
+   * - 18
+     - ``TRAINED``
+     - Updates written to the table, including new lines
+
+Coverage is ``PREDICTIONS / LOOKUPS`` and accuracy is
+``CORRECT / (CORRECT + INCORRECT)``, both per thread.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcomes of requests that meet on one resource
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Identical lookups (thread, domain, set, tag) in one cycle
+     - One read, the same outcome for both, separate VPQ entries
+   * - Other lookups of one thread needing one half-bank
+     - Lower port wins; the others get ``bank conflict``
+   * - Lookups of different threads, same set, same cycle
+     - Independent; no conflict and no shared read (each reads its own copy)
+   * - Lookup and a training write of its line
+     - The lookup sees the whole line before or after the write, by the rule
+       in `Visibility of training`_
+   * - Two threads training one set (shared mode)
+     - Either order; one operation per half-bank per cycle
+   * - Training update and walk on one line
+     - The walk operation is ordered with the update like another update;
+       an update of a domain in the walk's mask never writes
+   * - Flush and writeback of the same load, same cycle
+     - The writeback is ignored
+   * - Flush and commit of the same load, same cycle
+     - The commit is ignored
+   * - Flush while the load's lookup is in flight
+     - The lookup is killed (no response) and its entry freed
+   * - Writeback and commit of the same load, same cycle
+     - The commit finds no writeback: protocol error, no training
+   * - Two writebacks of one load, same cycle
+     - Either value is stored
+   * - Commit and lookup admission, same cycle
+     - The freed entry is available from the next cycle
+   * - ``CLEAR`` and an event, same cycle
+     - The event is cleared
+   * - ``INVAL`` write and a lookup of that domain, same cycle
+     - The lookup is not suppressed; lookups from the next cycle are
