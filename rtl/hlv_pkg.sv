@@ -376,6 +376,7 @@ package hlv_pkg;
     logic suppressed;
     logic allocation;
     logic refusal;
+    logic written;
   } hlv_train_event_t;
 
   // Hashes
