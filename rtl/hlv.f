@@ -1,11 +1,11 @@
-hlv_pkg.sv
-hlv_ram_1r1w.sv
-hlv_table.sv
-hlv_conf.sv
-hlv_lookup.sv
-hlv_vpq.sv
-hlv_validate.sv
-hlv_alloc.sv
-hlv_train.sv
-hlv_ctx.sv
-hlv_top.sv
+rtl/hlv_pkg.sv
+rtl/hlv_ram_1r1w.sv
+rtl/hlv_table.sv
+rtl/hlv_conf.sv
+rtl/hlv_lookup.sv
+rtl/hlv_vpq.sv
+rtl/hlv_validate.sv
+rtl/hlv_alloc.sv
+rtl/hlv_train.sv
+rtl/hlv_ctx.sv
+rtl/hlv_top.sv
