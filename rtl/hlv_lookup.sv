@@ -39,4 +39,565 @@ module hlv_lookup
   output hlv_lookup_event_t    [NumLookupPorts-1:0]                             lookup_event_o
 );
 
+  localparam int unsigned SetBits = Cfg.SetBits;
+  localparam int unsigned BankBits = Cfg.BankBits;
+  localparam int unsigned HalfBankBits = BankBits + 1;
+  localparam int unsigned NumReadPorts = NumReadCopies * NumHalfBanks;
+  localparam int unsigned WayBits = $clog2(NumWays);
+
+  typedef logic [NumReadPorts-1:0] read_mask_t;
+  typedef logic [NumHalfBanks-1:0] write_mask_t;
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [RowBits-1:0] row_t;
+  typedef logic [HalfBankBits-1:0] half_bank_t;
+
+  // Lookup fields carried from C0 to C1
+  typedef struct packed {
+    logic thread;
+    logic [DomainBits-1:0] domain;
+    logic [TagBits-1:0] tag;
+    bank_t bank;
+    row_t row;
+    logic [1:0] halves;
+    logic [RobIdBits-1:0] rob_id;
+    logic [VpqIdxBits-1:0] vpq_idx;
+    logic last_value;
+    hlv_profile_e profile;
+  } c1_data_t;
+
+  // Lookup fields carried from C1 to C2
+  typedef struct packed {
+    logic thread;
+    bank_t bank;
+    logic [RobIdBits-1:0] rob_id;
+    logic [VpqIdxBits-1:0] vpq_idx;
+    logic [WayBits-1:0] way;
+    logic [GenBits-1:0] gen;
+    hlv_values_t values;
+  } c2_data_t;
+
+  // Pipeline control of one lookup
+  typedef struct packed {
+    logic valid;
+    logic admitted;
+    logic granted;
+    hlv_reason_e reason;
+  } stage_ctrl_t;
+
+  // Read ports of one copy and the given halves of a bank
+  function automatic read_mask_t read_mask(logic copy, bank_t bank, logic [1:0] halves);
+    read_mask_t mask;
+    for (int unsigned c = 0; c < NumReadCopies; c++) begin
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        mask[c*NumHalfBanks+hb] = (c == 32'(copy)) && (bank_t'(hb >> 1) == bank) && halves[hb&1];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Write slots of the given halves of a bank
+  function automatic write_mask_t write_mask(bank_t bank, logic [1:0] halves);
+    write_mask_t mask;
+    for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+      mask[hb] = (bank_t'(hb >> 1) == bank) && halves[hb&1];
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // C0: hash, kill and admission
+  // ---------------------------------------------------------------------------
+
+  logic        [NumLookupPorts-1:0][SetBits-1:0] set_c0;
+  bank_t       [NumLookupPorts-1:0]              bank_c0;
+  row_t        [NumLookupPorts-1:0]              row_c0;
+  logic        [NumLookupPorts-1:0][TagBits-1:0] tag_c0;
+  logic        [NumLookupPorts-1:0][       1:0] halves_c0;
+  read_mask_t  [NumLookupPorts-1:0]              need_c0;
+  logic        [NumLookupPorts-1:0]              live_c0;
+  logic        [NumLookupPorts-1:0]              request_c0;
+  logic        [NumLookupPorts-1:0]              admitted_c0;
+  hlv_reason_e [NumLookupPorts-1:0]              reason_c0;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      // Hash the PC
+      set_c0[p] = lookup_req_i[p].pc[SetBits:1];
+      bank_c0[p] = set_c0[p][BankBits-1:0];
+      row_c0[p] = set_c0[p][SetBits-1:BankBits];
+      tag_c0[p] = hlv_tag_fold(lookup_req_i[p].pc, SetBits);
+
+      // Drop lookups squashed by a flush of their thread
+      live_c0[p] = lookup_req_i[p].valid &&
+          !(flush_req_i[lookup_req_i[p].thread].valid &&
+            hlv_rob_squashed(lookup_req_i[p].rob_id, flush_req_i[lookup_req_i[p].thread].rob_id));
+
+      // Pick the reasons decided before admission
+      if (!mode_i.enable) begin
+        reason_c0[p] = ReasonOff;
+      end else if (init_busy_i) begin
+        reason_c0[p] = ReasonInit;
+      end else if (suppress_i[lookup_req_i[p].domain]) begin
+        reason_c0[p] = ReasonSuppressed;
+      end else begin
+        reason_c0[p] = ReasonNoVpq;
+      end
+      request_c0[p] = live_c0[p] && mode_i.enable && !init_busy_i &&
+          !suppress_i[lookup_req_i[p].domain];
+      admitted_c0[p] = request_c0[p] && vpq_grant_i[p];
+
+      // Select the halves to read
+      if (mode_i.sharing == SharingShared) begin
+        halves_c0[p] = 2'b11;
+      end else begin
+        halves_c0[p] = lookup_req_i[p].thread ? 2'b10 : 2'b01;
+      end
+      need_c0[p] = read_mask(lookup_req_i[p].thread, bank_c0[p], halves_c0[p]);
+
+      // Ask the VPQ for an entry
+      vpq_alloc_o[p].valid = request_c0[p];
+      vpq_alloc_o[p].thread = lookup_req_i[p].thread;
+      vpq_alloc_o[p].rob_id = lookup_req_i[p].rob_id;
+      vpq_alloc_o[p].domain = lookup_req_i[p].domain;
+      vpq_alloc_o[p].set = MaxSetBits'(set_c0[p]);
+      vpq_alloc_o[p].tag = tag_c0[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C0/S0: read port arbiter
+  // ---------------------------------------------------------------------------
+
+  logic        favourite_q;
+  read_mask_t  [NumLanes-1:0]       lane_read_need;
+  write_mask_t [NumLanes-1:0]       lane_write_need;
+  read_mask_t                       urgent_read_taken;
+  write_mask_t                      urgent_write_taken;
+  read_mask_t                       read_taken;
+  write_mask_t                      write_taken;
+  logic        [NumLanes-1:0]       lane_grant;
+  logic        [NumLookupPorts-1:0] lookup_blocked;
+  logic        [NumLookupPorts-1:0] leader_c0;
+  logic        [NumLookupPorts-1:0] leader_grant_c0;
+  logic        [NumLookupPorts-1:0] group_grant_c0;
+  logic [NumLookupPorts-1:0][NumLookupPorts-1:0] identical;
+  logic [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
+  logic        [NumThreads-1:0][31:0] thread_lane_order;
+
+  // Needs of the lanes
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_read_need[lane] = '0;
+      lane_write_need[lane] = '0;
+      if (lane_req_i[lane].valid) begin
+        lane_read_need[lane] = read_mask(lane_req_i[lane].copy, bank_t'(lane_req_i[lane].bank),
+                                         lane_req_i[lane].halves);
+        lane_write_need[lane] = write_mask(bank_t'(lane_req_i[lane].bank), lane_req_i[lane].halves);
+      end
+    end
+    thread_lane_order[0] = 32'(favourite_q);
+    thread_lane_order[1] = 32'(!favourite_q);
+  end
+
+  // Pair relations between lookups, independent of the VPQ grant
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      for (int unsigned q = 0; q < NumLookupPorts; q++) begin
+        identical[q][p] = lookup_req_i[q].thread == lookup_req_i[p].thread &&
+            lookup_req_i[q].domain == lookup_req_i[p].domain && set_c0[q] == set_c0[p] &&
+            tag_c0[q] == tag_c0[p];
+        overlap[q][p] = |(need_c0[q] & need_c0[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    read_taken = '0;
+    write_taken = '0;
+    lane_grant = '0;
+
+    // Grant an urgent walk operation
+    if (lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent) begin
+      lane_grant[WalkLane] = 1'b1;
+      read_taken = lane_read_need[WalkLane];
+      write_taken = lane_write_need[WalkLane];
+    end
+
+    // Grant urgent thread lanes, favourite first
+    for (int unsigned i = 0; i < NumThreads; i++) begin
+      if (lane_req_i[thread_lane_order[i]].valid && lane_req_i[thread_lane_order[i]].urgent &&
+          !(|(lane_read_need[thread_lane_order[i]] & read_taken)) &&
+          !(|(lane_write_need[thread_lane_order[i]] & write_taken))) begin
+        lane_grant[thread_lane_order[i]] = 1'b1;
+        read_taken |= lane_read_need[thread_lane_order[i]];
+        write_taken |= lane_write_need[thread_lane_order[i]];
+      end
+    end
+    urgent_read_taken = read_taken;
+    urgent_write_taken = write_taken;
+
+    // Grant lookup groups in port order. Lookups of different threads use
+    // different copies, so port order gives the same result as thread order.
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      lookup_blocked[p] = |(need_c0[p] & urgent_read_taken);
+      leader_c0[p] = admitted_c0[p];
+      leader_grant_c0[p] = 1'b0;
+      group_grant_c0[p] = 1'b0;
+      for (int unsigned q = 0; q < p; q++) begin
+        if (admitted_c0[q] && identical[q][p]) begin
+          leader_c0[p] = 1'b0;
+        end
+      end
+      leader_grant_c0[p] = leader_c0[p] && !lookup_blocked[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (leader_grant_c0[q] && overlap[q][p]) begin
+          leader_grant_c0[p] = 1'b0;
+        end
+      end
+      group_grant_c0[p] = leader_grant_c0[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (admitted_c0[p] && leader_grant_c0[q] && identical[q][p]) begin
+          group_grant_c0[p] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (leader_grant_c0[p]) begin
+        read_taken |= need_c0[p];
+      end
+    end
+
+    // Grant thread lanes that are not urgent, favourite first
+    for (int unsigned i = 0; i < NumThreads; i++) begin
+      if (lane_req_i[thread_lane_order[i]].valid && !lane_req_i[thread_lane_order[i]].urgent &&
+          !(|(lane_read_need[thread_lane_order[i]] & read_taken)) &&
+          !(|(lane_write_need[thread_lane_order[i]] & write_taken))) begin
+        lane_grant[thread_lane_order[i]] = 1'b1;
+        read_taken |= lane_read_need[thread_lane_order[i]];
+        write_taken |= lane_write_need[thread_lane_order[i]];
+      end
+    end
+
+    // Grant a walk operation that is not urgent
+    if (lane_req_i[WalkLane].valid && !lane_req_i[WalkLane].urgent &&
+        !(|(lane_read_need[WalkLane] & read_taken)) &&
+        !(|(lane_write_need[WalkLane] & write_taken))) begin
+      lane_grant[WalkLane] = 1'b1;
+      read_taken |= lane_read_need[WalkLane];
+      write_taken |= lane_write_need[WalkLane];
+    end
+  end
+
+  assign lane_grant_o = lane_grant;
+
+  // Drive the meta read ports from their winners
+  always_comb begin
+    for (int unsigned c = 0; c < NumReadCopies; c++) begin
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        meta_rd_en_o[c][hb] = read_taken[c*NumHalfBanks+hb];
+        meta_rd_row_o[c][hb] = '0;
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          if (lane_grant[lane] && lane_read_need[lane][c*NumHalfBanks+hb]) begin
+            meta_rd_row_o[c][hb] |= row_t'(lane_req_i[lane].row);
+          end
+        end
+        for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+          if (leader_grant_c0[p] && need_c0[p][c*NumHalfBanks+hb]) begin
+            meta_rd_row_o[c][hb] |= row_c0[p];
+          end
+        end
+      end
+    end
+  end
+
+  // Pass the favourite on when it wins against a requesting other thread
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      favourite_q <= 1'b0;
+    end else if (lane_req_i[0].valid && lane_req_i[1].valid &&
+                 lane_grant[favourite_q] && !lane_grant[!favourite_q]) begin
+      favourite_q <= !favourite_q;
+    end
+  end
+
+  // Remember where each lane issued, for its value read in S1
+  logic        [NumLanes-1:0] lane_issued_q;
+  logic        [NumLanes-1:0] lane_copy_q;
+  bank_t       [NumLanes-1:0] lane_bank_q;
+  logic [NumLanes-1:0][1:0] lane_halves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_issued_q <= '0;
+      lane_copy_q <= '0;
+      lane_bank_q <= '0;
+      lane_halves_q <= '0;
+    end else begin
+      lane_issued_q <= lane_grant;
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        lane_copy_q[lane] <= lane_req_i[lane].copy;
+        lane_bank_q[lane] <= bank_t'(lane_req_i[lane].bank);
+        lane_halves_q[lane] <= lane_req_i[lane].halves;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C0 to C1 registers
+  // ---------------------------------------------------------------------------
+
+  stage_ctrl_t [NumLookupPorts-1:0]                 ctrl_c1_q;
+  logic        [NumLookupPorts-1:0]                 leader_c1_q;
+  c1_data_t    [NumLookupPorts-1:0]                 data_c1_q;
+  logic        [NumLookupPorts-1:0][  NumWays-1:0] meta_fwd_c1_q;
+  hlv_meta_t   [NumLookupPorts-1:0][  NumWays-1:0] meta_fwd_data_c1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_c1_q <= '0;
+      leader_c1_q <= '0;
+      meta_fwd_c1_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        ctrl_c1_q[p].valid <= live_c0[p];
+        ctrl_c1_q[p].admitted <= admitted_c0[p];
+        ctrl_c1_q[p].granted <= group_grant_c0[p];
+        ctrl_c1_q[p].reason <= reason_c0[p];
+        leader_c1_q[p] <= leader_grant_c0[p];
+
+        // Register the table writes of C0 that hit the rows being read
+        for (int unsigned way = 0; way < NumWays; way++) begin
+          meta_fwd_c1_q[p][way] <=
+              table_write_i[{bank_c0[p], 1'(way >> 1)}].meta_en[way&1] &&
+              table_write_i[{bank_c0[p], 1'(way >> 1)}].row == MaxRowBits'(row_c0[p]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      data_c1_q[p].thread <= lookup_req_i[p].thread;
+      data_c1_q[p].domain <= lookup_req_i[p].domain;
+      data_c1_q[p].tag <= tag_c0[p];
+      data_c1_q[p].bank <= bank_c0[p];
+      data_c1_q[p].row <= row_c0[p];
+      data_c1_q[p].halves <= halves_c0[p];
+      data_c1_q[p].rob_id <= lookup_req_i[p].rob_id;
+      data_c1_q[p].vpq_idx <= vpq_idx_i[p];
+      data_c1_q[p].last_value <= mode_i.last_value;
+      data_c1_q[p].profile <= mode_i.profile;
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        meta_fwd_data_c1_q[p][way] <= table_write_i[{bank_c0[p], 1'(way >> 1)}].meta[way&1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C1: snapshot, match and value read
+  // ---------------------------------------------------------------------------
+
+  hlv_meta_t  [NumLookupPorts-1:0][NumWays-1:0] snapshot_c1;
+  logic       [NumLookupPorts-1:0][NumWays-1:0] match_c1;
+  logic       [NumLookupPorts-1:0][NumWays-1:0] value_fwd_way_c1;
+  logic       [NumLookupPorts-1:0]              hit_c1;
+  logic       [NumLookupPorts-1:0][WayBits-1:0] hit_way_c1;
+  hlv_meta_t  [NumLookupPorts-1:0]              hit_meta_c1;
+  logic       [NumLookupPorts-1:0]              kill_c1;
+  logic       [NumLookupPorts-1:0]              value_fwd_c1;
+  hlv_values_t [NumLookupPorts-1:0]             value_fwd_data_c1;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      hit_way_c1[p] = '0;
+      hit_meta_c1[p] = '0;
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        // Build the snapshot: array, then the C0 write, then the C1 write
+        snapshot_c1[p][way] =
+            meta_rd_data_i[data_c1_q[p].thread][{data_c1_q[p].bank, 1'(way >> 1)}][way&1];
+        if (meta_fwd_c1_q[p][way]) begin
+          snapshot_c1[p][way] = meta_fwd_data_c1_q[p][way];
+        end
+        if (table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].meta_en[way&1] &&
+            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].row ==
+            MaxRowBits'(data_c1_q[p].row)) begin
+          snapshot_c1[p][way] = table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].meta[way&1];
+        end
+
+        // Match thread, domain and tag in the ways read
+        match_c1[p][way] = data_c1_q[p].halves[way>>1] && snapshot_c1[p][way].valid &&
+            snapshot_c1[p][way].owner == data_c1_q[p].thread &&
+            snapshot_c1[p][way].domain == data_c1_q[p].domain &&
+            snapshot_c1[p][way].tag == data_c1_q[p].tag;
+
+        // Flag a C1 value write of the same row and way
+        value_fwd_way_c1[p][way] = table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].value_en &&
+            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].row ==
+            MaxRowBits'(data_c1_q[p].row) &&
+            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].value_way == 1'(way & 1);
+
+        if (match_c1[p][way]) begin
+          hit_way_c1[p] |= WayBits'(way);
+          hit_meta_c1[p] |= snapshot_c1[p][way];
+        end
+      end
+      hit_c1[p] = ctrl_c1_q[p].granted && (|match_c1[p]);
+      value_fwd_c1[p] = |(match_c1[p] & value_fwd_way_c1[p]);
+      value_fwd_data_c1[p] = table_write_i[{data_c1_q[p].bank, hit_way_c1[p][1]}].values;
+
+      // Kill on a flush of the lookup's thread
+      kill_c1[p] = flush_req_i[data_c1_q[p].thread].valid &&
+          hlv_rob_squashed(data_c1_q[p].rob_id, flush_req_i[data_c1_q[p].thread].rob_id);
+
+      // Hand the hit line to the confidence unit
+      conf_req_o[p].valid = ctrl_c1_q[p].valid && hit_c1[p] && !kill_c1[p];
+      conf_req_o[p].thread = data_c1_q[p].thread;
+      conf_req_o[p].last_value = data_c1_q[p].last_value;
+      conf_req_o[p].profile = data_c1_q[p].profile;
+      conf_req_o[p].count_m1 = hit_meta_c1[p].count_m1;
+      conf_req_o[p].hist = hit_meta_c1[p].hist;
+    end
+  end
+
+  // Drive the value read ports won in the previous cycle. A group reads on its
+  // leader's port only, and the read is not gated by a flush, because other
+  // members of the group may survive it.
+  always_comb begin
+    value_rd_en_o = '0;
+    value_rd_row_o = '0;
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (leader_c1_q[p] && hit_c1[p]) begin
+        value_rd_en_o[data_c1_q[p].thread][{data_c1_q[p].bank, hit_way_c1[p][1]}] = 1'b1;
+        value_rd_row_o[data_c1_q[p].thread][{data_c1_q[p].bank, hit_way_c1[p][1]}] =
+            {data_c1_q[p].row, hit_way_c1[p][0]};
+      end
+    end
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_issued_q[lane] && lane_value_read_i[lane].valid) begin
+        value_rd_en_o[lane_copy_q[lane]][{lane_bank_q[lane], lane_value_read_i[lane].half}] = 1'b1;
+        value_rd_row_o[lane_copy_q[lane]][{lane_bank_q[lane], lane_value_read_i[lane].half}] =
+            lane_value_read_i[lane].row[RowBits:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C1 to C2 registers
+  // ---------------------------------------------------------------------------
+
+  stage_ctrl_t [NumLookupPorts-1:0] ctrl_c2_q;
+  logic        [NumLookupPorts-1:0] hit_c2_q;
+  logic        [NumLookupPorts-1:0] value_fwd_c2_q;
+  c2_data_t    [NumLookupPorts-1:0] data_c2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_c2_q <= '0;
+      hit_c2_q <= '0;
+      value_fwd_c2_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        ctrl_c2_q[p] <= ctrl_c1_q[p];
+        ctrl_c2_q[p].valid <= ctrl_c1_q[p].valid && !kill_c1[p];
+        hit_c2_q[p] <= hit_c1[p];
+        value_fwd_c2_q[p] <= value_fwd_c1[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      data_c2_q[p].thread <= data_c1_q[p].thread;
+      data_c2_q[p].bank <= data_c1_q[p].bank;
+      data_c2_q[p].rob_id <= data_c1_q[p].rob_id;
+      data_c2_q[p].vpq_idx <= data_c1_q[p].vpq_idx;
+      data_c2_q[p].way <= hit_way_c1[p];
+      data_c2_q[p].gen <= hit_meta_c1[p].gen;
+      data_c2_q[p].values <= value_fwd_data_c1[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C2: values, prediction, VPQ result and response
+  // ---------------------------------------------------------------------------
+
+  logic        [NumLookupPorts-1:0] kill_c2;
+  logic        [NumLookupPorts-1:0] predicted_c2;
+  lookup_rsp_t [NumLookupPorts-1:0] rsp_c2;
+  lookup_rsp_t [NumLookupPorts-1:0] rsp_q;
+  logic        [NumLookupPorts-1:0] rsp_thread_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      // Take the C1 write over a colliding value read
+      if (value_fwd_c2_q[p]) begin
+        conf_values_o[p] = data_c2_q[p].values;
+      end else begin
+        conf_values_o[p] = value_rd_data_i[data_c2_q[p].thread][{data_c2_q[p].bank,
+                                                                  data_c2_q[p].way[1]}];
+      end
+
+      kill_c2[p] = flush_req_i[data_c2_q[p].thread].valid &&
+          hlv_rob_squashed(data_c2_q[p].rob_id, flush_req_i[data_c2_q[p].thread].rob_id);
+      predicted_c2[p] = hit_c2_q[p] && conf_predict_i[p];
+
+      // Record the outcome in the VPQ entry
+      vpq_result_o[p].valid = ctrl_c2_q[p].valid && ctrl_c2_q[p].admitted && !kill_c2[p];
+      vpq_result_o[p].idx = data_c2_q[p].vpq_idx;
+      vpq_result_o[p].result.hit = hit_c2_q[p];
+      vpq_result_o[p].result.way = data_c2_q[p].way;
+      vpq_result_o[p].result.gen = data_c2_q[p].gen;
+      vpq_result_o[p].result.predicted = predicted_c2[p];
+      vpq_result_o[p].result.value = predicted_c2[p] ? conf_value_i[p] : '0;
+
+      // Build the response
+      rsp_c2[p] = '0;
+      rsp_c2[p].valid = ctrl_c2_q[p].valid && !kill_c2[p];
+      rsp_c2[p].predicted = predicted_c2[p];
+      if (!ctrl_c2_q[p].admitted) begin
+        rsp_c2[p].reason = ctrl_c2_q[p].reason;
+      end else if (!ctrl_c2_q[p].granted) begin
+        rsp_c2[p].reason = ReasonBankConflict;
+      end else if (!hit_c2_q[p]) begin
+        rsp_c2[p].reason = ReasonTagMiss;
+      end else if (!conf_predict_i[p]) begin
+        rsp_c2[p].reason = ReasonLowConf;
+      end else begin
+        rsp_c2[p].reason = ReasonPredicted;
+      end
+      rsp_c2[p].vpq_valid = ctrl_c2_q[p].admitted;
+      rsp_c2[p].vpq_idx = ctrl_c2_q[p].admitted ? data_c2_q[p].vpq_idx : '0;
+      rsp_c2[p].rob_id = data_c2_q[p].rob_id;
+      rsp_c2[p].value = predicted_c2[p] ? conf_value_i[p] : '0;
+      if (!rsp_c2[p].valid) begin
+        rsp_c2[p] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C3: response and event
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+      rsp_thread_q <= '0;
+    end else begin
+      rsp_q <= rsp_c2;
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        rsp_thread_q[p] <= data_c2_q[p].thread && rsp_c2[p].valid;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      lookup_rsp_o[p] = rsp_q[p];
+      lookup_event_o[p].valid = rsp_q[p].valid;
+      lookup_event_o[p].thread = rsp_thread_q[p];
+      lookup_event_o[p].reason = rsp_q[p].reason;
+    end
+  end
+
 endmodule

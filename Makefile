@@ -1,0 +1,56 @@
+# Houilles-LVP build targets
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+RTL_FILES := $(shell cat rtl/hlv.f)
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl
+YOSYS ?= yosys
+FLOW_HOME ?= /opt/orfs/flow
+
+.PHONY: ci lint test elab synth workloads targets mutants clean
+
+ci: lint test elab
+
+# Lint both shipped builds: the full-size block and the layout configuration
+lint:
+	@echo "lint: verilator hlv_top"
+	$(VERILATOR_LINT) -f rtl/hlv.f --top-module hlv_top
+	@echo "lint: verilator hlv_top_layout"
+	$(VERILATOR_LINT) -f rtl/hlv.f syn/hlv_top_layout.sv --top-module hlv_top_layout
+	@echo "lint: slang hlv_top"
+	slang -q -f rtl/hlv.f --top hlv_top
+	@echo "lint: slang hlv_top_layout"
+	slang -q -f rtl/hlv.f syn/hlv_top_layout.sv --top hlv_top_layout
+	@echo "lint: passed"
+
+test:
+	BUILD_DIR=$(BUILD) dv/run_all.sh
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "\
+	  read_verilog -lib syn/macro_stubs.v; \
+	  read_slang -D SYNTHESIS -D HLV_MACROS $(RTL_FILES) --top hlv_top; \
+	  hierarchy -check -top hlv_top; proc; flatten; opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  stat"
+	@grep -A3 "Number of cells" $(BUILD)/elab/yosys.log | head -4
+	@echo "elab: passed"
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk synth
+	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) openroad -no_init -exit \
+	  $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
+
+workloads:
+	dv/workloads/gen_traces.sh
+
+targets:
+	BUILD_DIR=$(BUILD)/trace dv/trace/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,34 @@
+# Houilles-LVP flow configuration
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= hlv_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+HLV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(addprefix $(HLV_ROOT)/,$(shell cat $(HLV_ROOT)/rtl/hlv.f)) \
+                       $(HLV_ROOT)/syn/hlv_top_layout.sv
+export VERILOG_DEFINES = -D SYNTHESIS -D HLV_MACROS
+export SDC_FILE = $(HLV_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+export ADDER_MAP_FILE :=
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

@@ -1,0 +1,15 @@
+# Houilles-LVP timing constraints
+
+set clock_period 2500
+set input_max 750
+set input_min 50
+set output_max 750
+set output_min 50
+
+create_clock -name core_clock -period $clock_period [get_ports clk_i]
+
+set data_inputs [lsort [all_inputs -no_clocks]]
+set_input_delay -max $input_max -clock core_clock $data_inputs
+set_input_delay -min $input_min -clock core_clock $data_inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
