@@ -312,11 +312,11 @@ last-value mode only slot 0 is considered.
 Visibility of training
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A lookup presented in cycle *t* sees every line write that lands in cycle
-*t* + 1 or earlier, and every counter write that lands in cycle *t* or
-earlier. A training update writes its line in cycle *w* and its counters in
-cycle *w* + 1, so a lookup presented in cycle *w* - 1 sees the new line with
-the counters as they were before the update. Writes are never torn: a lookup
+A lookup presented in cycle *t* sees every line write and every counter
+write that lands in cycle *t* + 1 or earlier. A training update writes its
+line in cycle *w* and its counters in cycle *w* + 1, so a lookup presented in
+cycle *w* - 1 sees the new line with the counters as they were before the
+update, and a lookup presented in cycle *w* or later sees both. Writes are never torn: a lookup
 sees each line either wholly before or wholly after each write.
 
 For a commit in cycle *c* that is not dropped, *w* is at least *c* + 4 and

@@ -3,21 +3,21 @@
 module hlv_conf
   import hlv_pkg::*;
 #(
-  // The counter tables have the same size in every configuration
-  /* verilator lint_off UNUSEDPARAM */
-  parameter hlv_cfg_t Cfg = HlvCfgDefault
-  /* verilator lint_on UNUSEDPARAM */
+    // The counter tables have the same size in every configuration
+    /* verilator lint_off UNUSEDPARAM */
+    parameter hlv_cfg_t Cfg = HlvCfgDefault
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic                                                                clk_i,
-  input  logic                                                                rst_ni,
-  input  hlv_conf_req_t      [NumLookupPorts-1:0]                             conf_req_i,
-  input  hlv_values_t        [NumLookupPorts-1:0]                             conf_values_i,
-  output logic               [NumLookupPorts-1:0]                             conf_predict_o,
-  output logic               [NumLookupPorts-1:0][ValueBits-1:0]              conf_value_o,
-  output logic               [    NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_en_o,
-  output logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0][CounterRowBits-1:0] counter_rd_row_o,
-  input  hlv_counter_row_t   [    NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_data_i,
-  input  hlv_counter_write_t [    NumThreads-1:0][NumSlots-1:0]               counter_write_i
+    input logic clk_i,
+    input logic rst_ni,
+    input hlv_conf_req_t [NumLookupPorts-1:0] conf_req_i,
+    input hlv_values_t [NumLookupPorts-1:0] conf_values_i,
+    output logic [NumLookupPorts-1:0] conf_predict_o,
+    output logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value_o,
+    output logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_en_o,
+    output logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0][CounterRowBits-1:0] counter_rd_row_o,
+    input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_data_i,
+    input hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write_i
 );
 
   localparam int unsigned CounterSelBits = HistBits - CounterRowBits;
@@ -188,13 +188,15 @@ module hlv_conf
   for (genvar port = 0; port < NumLookupPorts; port++) begin : g_assert_port
     counter_t winner_counter;
     counter_t threshold;
+    logic     one_winner;
 
     always_comb begin
       winner_counter = '0;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         winner_counter |= {CounterBits{winner[port][slot]}} & counter[port][slot];
       end
-      threshold = profile_q[port] == ProfileFourBit ? ThresholdFourBit : ThresholdFiveBit;
+      threshold  = profile_q[port] == ProfileFourBit ? ThresholdFourBit : ThresholdFiveBit;
+      one_winner = $onehot(winner[port]);
     end
 
     // Slot 0 is read for every request
@@ -202,8 +204,7 @@ module hlv_conf
         conf_req_i[port].valid |-> counter_rd_en_o[conf_req_i[port].thread][0][port]);
 
     // Exactly one slot wins
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[port] |-> $onehot(winner[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[port] |-> one_winner);
 
     // Predict only for a request, at the threshold
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -232,11 +233,14 @@ module hlv_conf
           valid_q[port] && winner[port][slot] |-> !tie_below);
 
       for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_thread
+        logic row_known;
+
+        assign row_known = !$isunknown(counter_rd_row_o[thread][slot][port]);
+
         // Read only the requesting thread's rows, at known addresses
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             counter_rd_en_o[thread][slot][port] |->
-            conf_req_i[port].valid && conf_req_i[port].thread == 1'(thread) &&
-            !$isunknown(counter_rd_row_o[thread][slot][port]));
+            conf_req_i[port].valid && conf_req_i[port].thread == 1'(thread) && row_known);
       end
     end
   end

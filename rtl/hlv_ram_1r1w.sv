@@ -1,18 +1,18 @@
 // Register-file macro wrapper
 
 module hlv_ram_1r1w #(
-  parameter int unsigned Rows = 64,
-  parameter int unsigned Width = 64,
-  localparam int unsigned AddrBits = $clog2(Rows)
+    parameter int unsigned Rows = 64,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrBits = $clog2(Rows)
 ) (
-  input  logic                clk_i,
-  input  logic                rd_en_i,
-  input  logic [AddrBits-1:0] rd_addr_i,
-  output logic [   Width-1:0] rd_data_o,
-  input  logic                wr_en_i,
-  input  logic [AddrBits-1:0] wr_addr_i,
-  input  logic [   Width-1:0] wr_data_i,
-  input  logic [   Width-1:0] wr_mask_i
+    input  logic                clk_i,
+    input  logic                rd_en_i,
+    input  logic [AddrBits-1:0] rd_addr_i,
+    output logic [   Width-1:0] rd_data_o,
+    input  logic                wr_en_i,
+    input  logic [AddrBits-1:0] wr_addr_i,
+    input  logic [   Width-1:0] wr_data_i,
+    input  logic [   Width-1:0] wr_mask_i
 );
 
   localparam int unsigned MacroWidth = 64;
@@ -41,27 +41,27 @@ module hlv_ram_1r1w #(
   // Pick the macro by depth
   if (Rows == MacroRowsSmall) begin : g_macro_small
     fakeregfile_64x64 u_macro (
-      .rclk     (clk_i),
-      .ren_in   (rd_en_i),
-      .raddr_in (rd_addr_i),
-      .rdata_out(macro_rd_data),
-      .wclk     (clk_i),
-      .wen_in   (wr_en_i),
-      .waddr_in (wr_addr_i),
-      .wdata_in (macro_wr_data),
-      .wmask_in (macro_wr_mask)
+        .rclk     (clk_i),
+        .ren_in   (rd_en_i),
+        .raddr_in (rd_addr_i),
+        .rdata_out(macro_rd_data),
+        .wclk     (clk_i),
+        .wen_in   (wr_en_i),
+        .waddr_in (wr_addr_i),
+        .wdata_in (macro_wr_data),
+        .wmask_in (macro_wr_mask)
     );
   end else if (Rows == MacroRowsLarge) begin : g_macro_large
     fakeregfile_128x64 u_macro (
-      .rclk     (clk_i),
-      .ren_in   (rd_en_i),
-      .raddr_in (rd_addr_i),
-      .rdata_out(macro_rd_data),
-      .wclk     (clk_i),
-      .wen_in   (wr_en_i),
-      .waddr_in (wr_addr_i),
-      .wdata_in (macro_wr_data),
-      .wmask_in (macro_wr_mask)
+        .rclk     (clk_i),
+        .ren_in   (rd_en_i),
+        .raddr_in (rd_addr_i),
+        .rdata_out(macro_rd_data),
+        .wclk     (clk_i),
+        .wen_in   (wr_en_i),
+        .waddr_in (wr_addr_i),
+        .wdata_in (macro_wr_data),
+        .wmask_in (macro_wr_mask)
     );
   end else begin : g_macro_error
     $error("hlv_ram_1r1w: no register-file macro has %0d rows", Rows);
@@ -72,7 +72,7 @@ module hlv_ram_1r1w #(
 
 `else
 
-  logic [Width-1:0] mem_q[Rows];
+  logic [Width-1:0] mem_q     [Rows];
   logic             collision;
 
   // Flag a read of the row written at the same edge
@@ -87,7 +87,7 @@ module hlv_ram_1r1w #(
     end
   end
 
-  // Read registered, held while idle
+  // Read one cycle later and hold while idle
   // The macro leaves a read of the row being written undefined, so the model
   // returns X there to keep every reader from relying on either word.
   always_ff @(posedge clk_i) begin

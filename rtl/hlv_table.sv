@@ -3,25 +3,25 @@
 module hlv_table
   import hlv_pkg::*;
 #(
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
-  localparam int unsigned RowBits = hlv_row_bits(Cfg)
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
+    localparam int unsigned RowBits = hlv_row_bits(Cfg)
 ) (
-  input  logic                                                              clk_i,
-  input  logic               [NumReadCopies-1:0][NumHalfBanks-1:0]          meta_rd_en_i,
-  input  logic               [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row_i,
-  output hlv_meta_t          [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_o,
-  input  logic               [NumReadCopies-1:0][NumHalfBanks-1:0]          value_rd_en_i,
-  input  logic               [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_i,
-  output hlv_values_t        [NumReadCopies-1:0][NumHalfBanks-1:0]          value_rd_data_o,
-  input  hlv_hb_write_t      [ NumHalfBanks-1:0]                            table_write_i,
-  input  logic   [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0]       counter_rd_en_i,
-  input  logic   [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0][CounterRowBits-1:0] counter_rd_row_i,
-  output hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0] counter_rd_data_o,
-  input  hlv_counter_write_t [   NumThreads-1:0][    NumSlots-1:0]          counter_write_i,
-  input  logic                                                              init_meta_i,
-  input  logic                                                              init_counter_i,
-  input  logic               [CounterRowBits-1:0]                           init_row_i
+    input logic clk_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0] meta_rd_en_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row_i,
+    output hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_o,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_i,
+    output hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_o,
+    input hlv_hb_write_t [NumHalfBanks-1:0] table_write_i,
+    input logic [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0] counter_rd_en_i,
+    input  logic   [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0][CounterRowBits-1:0] counter_rd_row_i,
+    output hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0] counter_rd_data_o,
+    input hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write_i,
+    input logic init_meta_i,
+    input logic init_counter_i,
+    input logic [CounterRowBits-1:0] init_row_i
 );
 
   localparam int unsigned MetaRows = 64;
@@ -34,15 +34,15 @@ module hlv_table
     $error("hlv_table: %0d row bits do not fit the %0d-row macros", RowBits, ValueRows);
   end
 
-  logic                                             meta_init_write;
-  logic [NumHalfBanks-1:0][ WaysPerHalf-1:0]        meta_wr_en;
-  logic [NumHalfBanks-1:0][MetaAddrBits-1:0]        meta_wr_addr;
-  hlv_meta_t [NumHalfBanks-1:0][WaysPerHalf-1:0]    meta_wr_data;
-  logic [NumHalfBanks-1:0]                          value_wr_en;
-  logic [NumHalfBanks-1:0][ValueAddrBits-1:0]       value_wr_addr;
-  logic [NumThreads-1:0][NumSlots-1:0]              counter_wr_en;
-  logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
-  hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0]  counter_wr_data;
+  logic                                                                       meta_init_write;
+  logic             [NumHalfBanks-1:0][  WaysPerHalf-1:0]                     meta_wr_en;
+  logic             [NumHalfBanks-1:0][ MetaAddrBits-1:0]                     meta_wr_addr;
+  hlv_meta_t        [NumHalfBanks-1:0][  WaysPerHalf-1:0]                     meta_wr_data;
+  logic             [NumHalfBanks-1:0]                                        value_wr_en;
+  logic             [NumHalfBanks-1:0][ValueAddrBits-1:0]                     value_wr_addr;
+  logic             [  NumThreads-1:0][     NumSlots-1:0]                     counter_wr_en;
+  logic             [  NumThreads-1:0][     NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
+  hlv_counter_row_t [  NumThreads-1:0][     NumSlots-1:0]                     counter_wr_data;
 
   // Skip sweep rows beyond the meta depth
   assign meta_init_write = init_meta_i && ((init_row_i >> RowBits) == '0);
@@ -66,8 +66,9 @@ module hlv_table
   always_comb begin
     for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
       value_wr_en[hb] = table_write_i[hb].value_en;
-      value_wr_addr[hb] = ValueAddrBits'({table_write_i[hb].row[RowBits-1:0],
-                                          table_write_i[hb].value_way});
+      value_wr_addr[hb] = ValueAddrBits'({
+        table_write_i[hb].row[RowBits-1:0], table_write_i[hb].value_way
+      });
     end
   end
 
@@ -93,17 +94,17 @@ module hlv_table
     for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_half_bank
       for (genvar way = 0; way < WaysPerHalf; way++) begin : g_way
         hlv_ram_1r1w #(
-          .Rows (MetaRows),
-          .Width(MetaBits)
+            .Rows (MetaRows),
+            .Width(MetaBits)
         ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (meta_rd_en_i[copy][hb]),
-          .rd_addr_i(MetaAddrBits'(meta_rd_row_i[copy][hb])),
-          .rd_data_o(meta_rd_data_o[copy][hb][way]),
-          .wr_en_i  (meta_wr_en[hb][way]),
-          .wr_addr_i(meta_wr_addr[hb]),
-          .wr_data_i(meta_wr_data[hb][way]),
-          .wr_mask_i({MetaBits{1'b1}})
+            .clk_i    (clk_i),
+            .rd_en_i  (meta_rd_en_i[copy][hb]),
+            .rd_addr_i(MetaAddrBits'(meta_rd_row_i[copy][hb])),
+            .rd_data_o(meta_rd_data_o[copy][hb][way]),
+            .wr_en_i  (meta_wr_en[hb][way]),
+            .wr_addr_i(meta_wr_addr[hb]),
+            .wr_data_i(meta_wr_data[hb][way]),
+            .wr_mask_i({MetaBits{1'b1}})
         );
       end
     end
@@ -114,17 +115,17 @@ module hlv_table
     for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_half_bank
       for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
         hlv_ram_1r1w #(
-          .Rows (ValueRows),
-          .Width(ValueBits)
+            .Rows (ValueRows),
+            .Width(ValueBits)
         ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (value_rd_en_i[copy][hb]),
-          .rd_addr_i(ValueAddrBits'(value_rd_row_i[copy][hb])),
-          .rd_data_o(value_rd_data_o[copy][hb][slot]),
-          .wr_en_i  (value_wr_en[hb]),
-          .wr_addr_i(value_wr_addr[hb]),
-          .wr_data_i(table_write_i[hb].values[slot]),
-          .wr_mask_i({ValueBits{1'b1}})
+            .clk_i    (clk_i),
+            .rd_en_i  (value_rd_en_i[copy][hb]),
+            .rd_addr_i(ValueAddrBits'(value_rd_row_i[copy][hb])),
+            .rd_data_o(value_rd_data_o[copy][hb][slot]),
+            .wr_en_i  (value_wr_en[hb]),
+            .wr_addr_i(value_wr_addr[hb]),
+            .wr_data_i(table_write_i[hb].values[slot]),
+            .wr_mask_i({ValueBits{1'b1}})
         );
       end
     end
@@ -135,17 +136,17 @@ module hlv_table
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
       for (genvar copy = 0; copy < NumCounterCopies; copy++) begin : g_copy
         hlv_ram_1r1w #(
-          .Rows (CounterRows),
-          .Width(CounterRowWidth)
+            .Rows (CounterRows),
+            .Width(CounterRowWidth)
         ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (counter_rd_en_i[thread][slot][copy]),
-          .rd_addr_i(counter_rd_row_i[thread][slot][copy]),
-          .rd_data_o(counter_rd_data_o[thread][slot][copy]),
-          .wr_en_i  (counter_wr_en[thread][slot]),
-          .wr_addr_i(counter_wr_addr[thread][slot]),
-          .wr_data_i(counter_wr_data[thread][slot]),
-          .wr_mask_i({CounterRowWidth{1'b1}})
+            .clk_i    (clk_i),
+            .rd_en_i  (counter_rd_en_i[thread][slot][copy]),
+            .rd_addr_i(counter_rd_row_i[thread][slot][copy]),
+            .rd_data_o(counter_rd_data_o[thread][slot][copy]),
+            .wr_en_i  (counter_wr_en[thread][slot]),
+            .wr_addr_i(counter_wr_addr[thread][slot]),
+            .wr_data_i(counter_wr_data[thread][slot]),
+            .wr_mask_i({CounterRowWidth{1'b1}})
         );
       end
     end

@@ -12,7 +12,10 @@ module hlv_top
   parameter type flush_req_t = hlv_flush_req_t
 ) (
   input  logic                                     clk_i,
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions' disable iff reads the asynchronous reset
   input  logic                                     rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   output logic                                     ready_o,
   input  lookup_req_t [NumLookupPorts-1:0]         lookup_req_i,
   output lookup_rsp_t [NumLookupPorts-1:0]         lookup_rsp_o,

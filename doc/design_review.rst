@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan of Houilles-LVP was reviewed before any RTL was written, by working
+concrete cases through it and recomputing its budgets. A second review of the
+plan added five cases (R1 to R5). Every finding below is fixed in the design
+that this repository contains, and each row names the test or run that
+covers it. Test names are those of ``dv/tests/tests.list`` (top level,
+``make test``), ``dv/unit/train`` (training unit testbench, ``make test``) and
+``dv/trace`` (trace runs, ``make targets``).
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A load committing once per cycle used the single value port of its
+       half-bank for both the read and the write of every update, so only
+       half of the updates trained and its own lookups lost the port.
+     - Serious
+     - Separate read and write ports on every array. An update whose line
+       an older update in flight supplies takes it by forwarding.
+     - ``f11_hot_line``, unit ``hot_load``
+   * - F2
+     - Two updates of one line issued in consecutive cycles. The second read
+       its counters at histories taken before the first one's write and
+       trained the wrong counter.
+     - Serious
+     - Counters are read in S2 at the histories resolved by line forwarding,
+       updated in S3 with forwarding by row and written in S4.
+     - unit ``back_to_back``
+   * - F3
+     - Three lookups of one thread in one cycle used counter copies 0 to 2,
+       leaving none for that thread's training.
+     - Serious
+     - A fourth read copy of every counter array serves training.
+     - ``f3_same_thread_three_lookups``
+   * - F4
+     - Both threads looked up one PC in one cycle in shared mode. A shared
+       read fed thread 0's value to thread 1.
+     - Serious (isolation)
+     - Only lookups of one thread with equal domain, set and tag share a
+       read. Threads read their own copies of the arrays.
+     - ``f4_same_pc_both_threads_shared``
+   * - F5
+     - Thread 0 alone in partitioned mode set both NRU bits of its ways. The
+       reset of the NRU bits waited for ways 2 and 3, so the set was frozen.
+     - Serious
+     - NRU bits are set and cleared within the requester's allowed ways.
+     - unit ``miss_stream``
+   * - F6
+     - A streaming thread 1 held 24 entries of the shared VPQ pool and
+       thread 0 lost a fifth of its predictions.
+     - Serious
+     - Each thread takes at most 16 pool entries.
+     - ``make targets``, isolation run in partitioned mode
+   * - F7
+     - 48 loads of one thread committed in 24 cycles overflowed a 16-entry
+       training queue.
+     - Serious
+     - A thread holds at most 32 entries. A two-entry input stage, from
+       which the oldest update can issue directly, lets 32 entries committed
+       at two per cycle drain with no drop.
+     - unit ``burst_drain``
+   * - F8
+     - Thread 1 reallocated a way at the cycle in which thread 0's update of
+       the old line read it, and thread 0's value was written into thread 1's
+       line.
+     - Serious (isolation)
+     - Forwarding covers every older operation whose write lands in or after
+       the cycle of the younger operation's read.
+     - unit ``two_threads_one_set``
+   * - F9
+     - After a reset, a predicted load wrote back a different value, found no
+       entry and was ignored. A stale commit could free a live entry.
+     - Serious
+     - Commits carry the ROB id and are checked. A consumed writeback that
+       finds no entry is reported as a mispredict.
+     - ``f9_reset_in_flight``
+   * - F10
+     - In shared mode, urgent training of a streaming thread took read ports
+       from the other thread's lookups.
+     - Serious
+     - Writes take no read port and each thread has its own read copy, so
+       neither lookups nor training of one thread can take a port of the
+       other.
+     - ``make targets``, isolation run with caps
+   * - F11
+     - A line written every cycle was always torn between its meta read and
+       its value read, so the hottest load never predicted.
+     - Serious
+     - A lookup takes one snapshot of its line, replaced by a write that
+       lands in C0 or C1.
+     - ``f11_hot_line``
+   * - M1
+     - After a switch from the 5-bit to the 4-bit profile, training kept
+       decrementing from 31.
+     - Minor
+     - Training clamps its counter reads to the profile.
+     - unit ``profile_switch``
+   * - M2
+     - The full block is past the flow's cell limit for one layout.
+     - Minor
+     - Layout runs at ``HlvCfgLayout``.
+     - ``make synth`` at full size
+   * - R1
+     - The block was reset while the core ran. A mispredicted load wrote
+       back during the reset and was neither compared nor reported.
+     - Serious
+     - ``ready_o`` is low during reset. The core treats as mispredicted every
+       consumed prediction written back while ``ready_o`` is low or in the
+       cycle before it fell.
+     - ``f9_reset_in_flight``
+   * - R2
+     - In shared mode a streaming thread took all 32 pool entries and left
+       the other thread 16.
+     - Serious
+     - The limit of 16 pool entries per thread applies in both sharing
+       modes, so the VPQ is split 32 and 32.
+     - ``random_shared``, ``make targets``
+   * - R3
+     - A thread at its global occupancy cap with no line in a set could never
+       allocate there, so its loads in that set never trained.
+     - Serious
+     - The cap limits the ways of one set that a thread may hold, so a
+       thread at its cap always has a line of its own in the set.
+     - unit ``caps``
+   * - R4
+     - In shared mode a streaming thread's lookups took read ports from the
+       other thread's lookups and training, past the 5-point limit and the
+       training target.
+     - Serious
+     - Each thread has its own read copy of the meta and value arrays.
+     - ``f4_same_pc_both_threads_shared``, ``make targets``
+   * - R5
+     - Software returned to shared mode before the partition walk ended, so
+       one load could match two lines.
+     - Serious
+     - The return to shared mode waits for the partition walk.
+     - ``mode_sharing_round_trip``
