@@ -661,7 +661,9 @@ Every counter is 48 bits and wraps. Reading ``_LO`` copies bits 47:32 of the
 same counter into a holding register, and reading ``_HI`` returns the holding
 register, so a read of ``_LO`` followed by ``_HI`` is atomic. A lookup is
 counted in the cycle of its response, a commit in its own cycle, and an
-update when it is dropped or written.
+update when it is dropped or written. A read sees the events of cycles up
+to two cycles before it, because the increments are registered before they
+are added.
 
 .. list-table:: Event counters, index *i*
    :header-rows: 1
@@ -686,11 +688,10 @@ update when it is dropped or written.
      - ``COMMITTED``
      - Commits that passed the check and were written back
    * - 5 to 11
-     - ``RSN_OFF`` ... ``RSN_LOW_CONF``
-     - Responses with reason code *i* - 4 (``off``, ``initializing``,
-       ``suppressed``, ``no VPQ entry``, ``bank conflict``, ``tag miss``,
-       ``low confidence``). ``RSN_NO_VPQ`` also counts the loads that go
-       untrained for lack of a VPQ entry.
+     - ``RSN_OFF``, ``RSN_INIT``, ``RSN_SUPPRESSED``, ``RSN_NO_VPQ``,
+       ``RSN_BANK_CONFLICT``, ``RSN_TAG_MISS``, ``RSN_LOW_CONF``
+     - Responses with reason code *i* - 4. ``RSN_NO_VPQ`` also counts the
+       loads that go untrained for lack of a VPQ entry.
    * - 12
      - ``DROP_QUEUE_FULL``
      - Updates dropped because the training queue was full

@@ -3,36 +3,397 @@
 module hlv_ctx
   import hlv_pkg::*;
 #(
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  localparam int unsigned OccupancyBits = $clog2(NumWays * (1 << Cfg.SetBits) + 1)
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    localparam int unsigned OccupancyBits = $clog2(NumWays * (1 << Cfg.SetBits) + 1)
 ) (
-  input  logic                                                 clk_i,
-  input  logic                                                 rst_ni,
-  input  logic                                                 psel_i,
-  input  logic                                                 penable_i,
-  input  logic                                                 pwrite_i,
-  input  logic                [   ApbAddrBits-1:0]             paddr_i,
-  input  logic                [   ApbDataBits-1:0]             pwdata_i,
-  input  logic                [ ApbDataBits/8-1:0]             pstrb_i,
-  input  logic                [               2:0]             pprot_i,
-  output logic                                                 pready_o,
-  output logic                [   ApbDataBits-1:0]             prdata_o,
-  output logic                                                 pslverr_o,
-  output logic                                                 ready_o,
-  output hlv_mode_t                                            mode_o,
-  output logic                                                 init_busy_o,
-  output logic                [    NumDomains-1:0]             suppress_o,
-  output logic                                                 init_meta_o,
-  output logic                                                 init_counter_o,
-  output logic                [CounterRowBits-1:0]             init_row_o,
-  output hlv_walk_req_t                                        walk_req_o,
-  input  logic                                                 walk_issue_i,
-  input  logic                                                 walk_busy_i,
-  input  hlv_lookup_event_t   [NumLookupPorts-1:0]             lookup_event_i,
-  input  hlv_commit_event_t   [NumCommitPorts-1:0]             commit_event_i,
-  input  hlv_wb_error_event_t [    NumWbPorts-1:0]             wb_error_event_i,
-  input  hlv_train_event_t    [    NumThreads-1:0]             train_event_i,
-  input  logic                [    NumThreads-1:0][OccupancyBits-1:0] occupancy_i
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        psel_i,
+    input  logic                                                        penable_i,
+    input  logic                                                        pwrite_i,
+    input  logic                [   ApbAddrBits-1:0]                    paddr_i,
+    input  logic                [   ApbDataBits-1:0]                    pwdata_i,
+    input  logic                [ ApbDataBits/8-1:0]                    pstrb_i,
+    input  logic                [               2:0]                    pprot_i,
+    output logic                                                        pready_o,
+    output logic                [   ApbDataBits-1:0]                    prdata_o,
+    output logic                                                        pslverr_o,
+    output logic                                                        ready_o,
+    output hlv_mode_t                                                   mode_o,
+    output logic                                                        init_busy_o,
+    output logic                [    NumDomains-1:0]                    suppress_o,
+    output logic                                                        init_meta_o,
+    output logic                                                        init_counter_o,
+    output logic                [CounterRowBits-1:0]                    init_row_o,
+    output hlv_walk_req_t                                               walk_req_o,
+    input  logic                                                        walk_issue_i,
+    input  logic                                                        walk_busy_i,
+    input  hlv_lookup_event_t   [NumLookupPorts-1:0]                    lookup_event_i,
+    input  hlv_commit_event_t   [NumCommitPorts-1:0]                    commit_event_i,
+    input  hlv_wb_error_event_t [    NumWbPorts-1:0]                    wb_error_event_i,
+    input  hlv_train_event_t    [    NumThreads-1:0]                    train_event_i,
+    input  logic                [    NumThreads-1:0][OccupancyBits-1:0] occupancy_i
 );
+
+  localparam int unsigned RowBits = hlv_row_bits(Cfg);
+  localparam int unsigned CapBits = 3;
+  localparam logic [CapBits-1:0] CapMax = CapBits'(NumWays);
+  localparam int unsigned HoldBits = EventCounterBits - ApbDataBits;
+  localparam int unsigned CounterIndexBits = 5;
+  localparam int unsigned CounterPageLsb = 8;
+  localparam int unsigned CounterPageBits = ApbAddrBits - CounterPageLsb;
+  localparam logic [CounterRowBits-1:0] LastInitRow = {CounterRowBits{1'b1}};
+
+  // Register offsets
+  localparam logic [ApbAddrBits-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrBits-1:0] AddrCtrl = 12'h004;
+  localparam logic [ApbAddrBits-1:0] AddrCaps = 12'h008;
+  localparam logic [ApbAddrBits-1:0] AddrInval = 12'h00C;
+  localparam logic [ApbAddrBits-1:0] AddrStatus = 12'h010;
+  localparam logic [ApbAddrBits-1:0] AddrClear = 12'h014;
+  localparam logic [ApbAddrBits-1:0] AddrWalkMaskLo = 12'h020;
+  localparam logic [ApbAddrBits-1:0] AddrWalkMaskHi = 12'h024;
+  localparam logic [ApbAddrBits-1:0] AddrPendMaskLo = 12'h028;
+  localparam logic [ApbAddrBits-1:0] AddrPendMaskHi = 12'h02C;
+  localparam logic [ApbAddrBits-1:0] AddrOcc0 = 12'h030;
+  localparam logic [ApbAddrBits-1:0] AddrOcc1 = 12'h034;
+
+  localparam logic [ApbDataBits-1:0] IdValue = 32'h484C_5650;
+
+  // Field positions
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlLastValue = 1;
+  localparam int unsigned CtrlProfile = 2;
+  localparam int unsigned CtrlSharing = 3;
+  localparam int unsigned CapsCap0 = 0;
+  localparam int unsigned CapsCap1 = 8;
+  localparam int unsigned StatusInitBusy = 0;
+  localparam int unsigned StatusWalkBusy = 1;
+  localparam int unsigned StatusWalkPending = 2;
+  localparam int unsigned StatusSharingEffective = 3;
+  localparam int unsigned StatusSharingPending = 4;
+  localparam int unsigned InvalDomain = 0;
+  localparam int unsigned ClearAll = 0;
+  localparam int unsigned CounterHigh = 2;
+  localparam int unsigned CounterIndex = 3;
+
+  // Reset values
+  localparam logic CtrlProfileReset = 1'b1;
+
+  logic                                     ready_q;
+  logic                                     init_busy_q;
+  logic [  CounterRowBits-1:0]              init_row_q;
+
+  logic                                     ctrl_enable_q;
+  logic                                     ctrl_last_value_q;
+  logic                                     ctrl_profile_q;
+  logic                                     ctrl_sharing_q;
+  logic                                     sharing_effective_q;
+  logic [      NumThreads-1:0][CapBits-1:0] cap_q;
+  logic [        HoldBits-1:0]              hold_q;
+
+  logic                                     access;
+  logic                                     misaligned;
+  logic                                     known;
+  logic                                     writable;
+  logic                                     error;
+  logic                                     write_ok;
+  logic                                     read_ok;
+  logic [     ApbDataBits-1:0]              read_data;
+
+  logic [ CounterPageBits-1:0]              counter_page;
+  logic                                     counter_region;
+  logic                                     counter_thread;
+  logic [CounterIndexBits-1:0]              counter_index;
+  logic                                     counter_known;
+  logic [EventCounterBits-1:0]              counter_value;
+
+  logic                                     ctrl_write;
+  logic                                     caps_write;
+  logic                                     inval;
+  logic                                     clear;
+  logic                                     sharing_request;
+  logic                                     partition_request;
+  logic                                     sharing_pending;
+
+  logic [      NumDomains-1:0]              walk_active_mask;
+  logic [      NumDomains-1:0]              walk_pending_mask;
+  logic                                     walk_active;
+  logic                                     walk_pending;
+  logic                                     partition_active;
+  logic                                     partition_pending;
+  logic                                     walk_finish;
+
+  // Upper write data and PPROT[2:1] have no field
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     unused_apb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_apb = ^{pwdata_i, pprot_i};
+
+  // Ready from the first clock edge out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign ready_o  = ready_q;
+  assign pready_o = ready_q;
+
+  // Sweep every counter row once, starting with ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (!ready_q) begin
+      init_busy_q <= 1'b1;
+    end else if (init_busy_q) begin
+      init_row_q <= init_row_q + CounterRowBits'(1);
+      if (init_row_q == LastInitRow) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy_o = init_busy_q;
+  assign init_counter_o = init_busy_q;
+  assign init_meta_o = init_busy_q && ((init_row_q >> RowBits) == '0);
+  assign init_row_o = init_row_q;
+
+  // Decode the access
+  assign access = ready_q && psel_i && penable_i;
+  assign misaligned = paddr_i[1:0] != 2'b00;
+  assign counter_page = paddr_i[ApbAddrBits-1:CounterPageLsb];
+  assign counter_region = (counter_page != '0) && (counter_page <= CounterPageBits'(NumThreads));
+  // Page 1 holds thread 0 and page 2 thread 1
+  assign counter_thread = counter_page[0] == 1'b0;
+  assign counter_index = paddr_i[CounterIndex+:CounterIndexBits];
+
+  // Read data and access rights
+  always_comb begin
+    known = 1'b1;
+    writable = 1'b0;
+    read_data = '0;
+    if (counter_region) begin
+      known = counter_known;
+      read_data = paddr_i[CounterHigh] ? ApbDataBits'(hold_q) : counter_value[ApbDataBits-1:0];
+    end else begin
+      unique case (paddr_i)
+        AddrId: read_data = IdValue;
+        AddrCtrl: begin
+          writable = 1'b1;
+          read_data[CtrlEnable] = ctrl_enable_q;
+          read_data[CtrlLastValue] = ctrl_last_value_q;
+          read_data[CtrlProfile] = ctrl_profile_q;
+          read_data[CtrlSharing] = ctrl_sharing_q;
+        end
+        AddrCaps: begin
+          writable = 1'b1;
+          read_data[CapsCap0+:CapBits] = cap_q[0];
+          read_data[CapsCap1+:CapBits] = cap_q[1];
+        end
+        AddrInval: writable = 1'b1;
+        AddrStatus: begin
+          read_data[StatusInitBusy] = init_busy_q;
+          read_data[StatusWalkBusy] = walk_active || walk_pending;
+          read_data[StatusWalkPending] = walk_pending;
+          read_data[StatusSharingEffective] = sharing_effective_q;
+          read_data[StatusSharingPending] = sharing_pending;
+        end
+        AddrClear: writable = 1'b1;
+        AddrWalkMaskLo: read_data = walk_active_mask[0+:ApbDataBits];
+        AddrWalkMaskHi: read_data = walk_active_mask[ApbDataBits+:ApbDataBits];
+        AddrPendMaskLo: read_data = walk_pending_mask[0+:ApbDataBits];
+        AddrPendMaskHi: read_data = walk_pending_mask[ApbDataBits+:ApbDataBits];
+        AddrOcc0: read_data = ApbDataBits'(occupancy_i[0]);
+        AddrOcc1: read_data = ApbDataBits'(occupancy_i[1]);
+        default: known = 1'b0;
+      endcase
+    end
+  end
+
+  // Refuse unknown, misaligned, read-only and unprivileged accesses
+  assign error = !known || misaligned || (pwrite_i && !writable) || !pprot_i[0];
+  assign write_ok = access && pwrite_i && !error;
+  assign read_ok = access && !pwrite_i && !error;
+
+  assign prdata_o = read_ok ? read_data : '0;
+  assign pslverr_o = access && error;
+
+  // Decode the writes
+  assign ctrl_write = write_ok && (paddr_i == AddrCtrl) && pstrb_i[0];
+  assign caps_write = write_ok && (paddr_i == AddrCaps);
+  assign inval = write_ok && (paddr_i == AddrInval) && pstrb_i[0];
+  assign clear = write_ok && (paddr_i == AddrClear) && pstrb_i[0] && pwdata_i[ClearAll];
+
+  // Control fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_enable_q <= 1'b0;
+      ctrl_last_value_q <= 1'b0;
+      ctrl_profile_q <= CtrlProfileReset;
+      ctrl_sharing_q <= 1'b0;
+    end else if (ctrl_write) begin
+      ctrl_enable_q <= pwdata_i[CtrlEnable];
+      ctrl_last_value_q <= pwdata_i[CtrlLastValue];
+      ctrl_profile_q <= pwdata_i[CtrlProfile];
+      ctrl_sharing_q <= pwdata_i[CtrlSharing];
+    end
+  end
+
+  // Caps, each byte on its own strobe, saturated at the way count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_q <= {NumThreads{CapBits'(Cfg.CapReset)}};
+    end else if (caps_write) begin
+      if (pstrb_i[CapsCap0/8]) begin
+        cap_q[0] <= (pwdata_i[CapsCap0+:CapBits] > CapMax) ? CapMax : pwdata_i[CapsCap0+:CapBits];
+      end
+      if (pstrb_i[CapsCap1/8]) begin
+        cap_q[1] <= (pwdata_i[CapsCap1+:CapBits] > CapMax) ? CapMax : pwdata_i[CapsCap1+:CapBits];
+      end
+    end
+  end
+
+  // Leaving shared mode takes effect at once and queues a partition walk
+  assign sharing_request   = ctrl_write ? pwdata_i[CtrlSharing] : ctrl_sharing_q;
+  assign partition_request = ctrl_write && !pwdata_i[CtrlSharing] && sharing_effective_q;
+  assign sharing_pending   = ctrl_sharing_q && !sharing_effective_q;
+
+  // Enter shared mode only once no partition walk runs or waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sharing_effective_q <= 1'b0;
+    end else if (!sharing_request) begin
+      sharing_effective_q <= 1'b0;
+    end else if (!partition_pending && (!partition_active || walk_finish)) begin
+      sharing_effective_q <= 1'b1;
+    end
+  end
+
+  // Mode fields
+  always_comb begin
+    mode_o = '0;
+    mode_o.enable = ctrl_enable_q;
+    mode_o.last_value = ctrl_last_value_q;
+    mode_o.profile = ctrl_profile_q ? ProfileFiveBit : ProfileFourBit;
+    mode_o.sharing = sharing_effective_q ? SharingShared : SharingPartitioned;
+    mode_o.cap = cap_q;
+  end
+
+  // Latch the upper counter bits on a low-half read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (read_ok && counter_region && !paddr_i[CounterHigh]) begin
+      hold_q <= counter_value[ApbDataBits+:HoldBits];
+    end
+  end
+
+  hlv_ctx_walk #(
+      .Cfg(Cfg)
+  ) u_walk (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_busy_i        (init_busy_q),
+      .inval_i            (inval),
+      .inval_domain_i     (pwdata_i[InvalDomain+:DomainBits]),
+      .partition_request_i(partition_request),
+      .walk_req_o         (walk_req_o),
+      .walk_issue_i       (walk_issue_i),
+      .walk_busy_i        (walk_busy_i),
+      .suppress_o         (suppress_o),
+      .active_mask_o      (walk_active_mask),
+      .pending_mask_o     (walk_pending_mask),
+      .active_o           (walk_active),
+      .pending_o          (walk_pending),
+      .partition_active_o (partition_active),
+      .partition_pending_o(partition_pending),
+      .finish_o           (walk_finish)
+  );
+
+  hlv_ctx_counters u_counters (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .lookup_event_i  (lookup_event_i),
+      .commit_event_i  (commit_event_i),
+      .wb_error_event_i(wb_error_event_i),
+      .train_event_i   (train_event_i),
+      .rd_thread_i     (counter_thread),
+      .rd_index_i      (counter_index),
+      .rd_known_o      (counter_known),
+      .rd_value_o      (counter_value)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Keep each property on readable lines, because the formatter splits every $past call
+  // verilog_format: off
+  // Disable iff reads the asynchronous reset, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [MaxSetBits-1:0] LastWalkSet = MaxSetBits'((1 << Cfg.SetBits) - 1);
+
+  // Ready stays high until the next reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |=> ready_o);
+
+  // APB access follows a setup cycle, or a wait state while not ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i |-> $past(psel_i) && (!$past(penable_i) || !$past(pready_o)));
+
+  // APB access ends after the cycle with pready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && pready_o |=> !(psel_i && penable_i));
+
+  // APB signals hold from setup through the access phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pprot_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && pwrite_i |-> $stable(pwdata_i) && $stable(pstrb_i));
+
+  // APB responses only in the access phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access);
+
+  // A walk request holds until issued
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid && !walk_issue_i |=> walk_req_o.valid && $stable(walk_req_o));
+
+  // The walk set starts at zero, steps by one on each issue and only increases
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(walk_req_o.valid) |-> walk_req_o.set == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid && walk_issue_i && (walk_req_o.set != LastWalkSet) |=>
+      walk_req_o.valid && (walk_req_o.set == $past(walk_req_o.set) + MaxSetBits'(1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid && $past(walk_req_o.valid) |-> walk_req_o.set >= $past(walk_req_o.set));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid && walk_issue_i && (walk_req_o.set == LastWalkSet) |=> !walk_req_o.valid);
+
+  // The sweep starts with ready at row zero and lasts one cycle per counter row
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(init_busy_o) |-> (init_row_o == '0) && !$past(ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_busy_o && (init_row_o != LastInitRow) |=>
+      init_busy_o && (init_row_o == $past(init_row_o) + CounterRowBits'(1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_busy_o && (init_row_o == LastInitRow) |=> !init_busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && !init_busy_o |=> !init_busy_o);
+
+  // Suppression covers the walk's domains while it runs
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_active |-> (walk_active_mask & ~suppress_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid |-> walk_req_o.domains == walk_active_mask);
+
+  // Shared mode never overlaps a running or queued partition walk
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mode_o.sharing == SharingShared |-> !partition_active && !partition_pending);
+  /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
+`endif
 
 endmodule

@@ -3,19 +3,19 @@
 module hlv_ctx_counters
   import hlv_pkg::*;
 #(
-  localparam int unsigned IndexBits = 5
+    localparam int unsigned IndexBits = 5
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    clear_i,
-  input  hlv_lookup_event_t   [NumLookupPorts-1:0] lookup_event_i,
-  input  hlv_commit_event_t   [NumCommitPorts-1:0] commit_event_i,
-  input  hlv_wb_error_event_t [    NumWbPorts-1:0] wb_error_event_i,
-  input  hlv_train_event_t    [    NumThreads-1:0] train_event_i,
-  input  logic                                    rd_thread_i,
-  input  logic                [     IndexBits-1:0] rd_index_i,
-  output logic                                    rd_known_o,
-  output logic                [EventCounterBits-1:0] rd_value_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  hlv_lookup_event_t   [  NumLookupPorts-1:0] lookup_event_i,
+    input  hlv_commit_event_t   [  NumCommitPorts-1:0] commit_event_i,
+    input  hlv_wb_error_event_t [      NumWbPorts-1:0] wb_error_event_i,
+    input  hlv_train_event_t    [      NumThreads-1:0] train_event_i,
+    input  logic                                       rd_thread_i,
+    input  logic                [       IndexBits-1:0] rd_index_i,
+    output logic                                       rd_known_o,
+    output logic                [EventCounterBits-1:0] rd_value_o
 );
 
   // Counter indices
@@ -37,6 +37,11 @@ module hlv_ctx_counters
   // Largest per-cycle increment is five protocol errors
   localparam int unsigned IncrementBits = 3;
 
+  // Check that the index field addresses every counter
+  if (NumCounters > (1 << IndexBits)) begin : g_index_error
+    $error("hlv_ctx_counters: %0d counters need more than %0d index bits", NumCounters, IndexBits);
+  end
+
   typedef logic [IncrementBits-1:0] increment_t;
   typedef logic [EventCounterBits-1:0] counter_t;
 
@@ -52,8 +57,8 @@ module hlv_ctx_counters
         if (lookup_event_i[port].valid && (lookup_event_i[port].thread == thread[0])) begin
           increment[thread][CntLookups] += increment_t'(1);
           for (int unsigned reason = 0; reason < NumReasons; reason++) begin
-            if (lookup_event_i[port].reason == hlv_reason_e'(reason)) begin
-              if (reason == ReasonPredicted) begin
+            if (lookup_event_i[port].reason == hlv_reason_e'(3'(reason))) begin
+              if (reason == int'(ReasonPredicted)) begin
                 increment[thread][CntPredictions] += increment_t'(1);
               end else begin
                 increment[thread][CntReasonBase+reason] += increment_t'(1);
@@ -120,11 +125,10 @@ module hlv_ctx_counters
 
   // Assertions
 `ifndef SYNTHESIS
-  // The index field addresses every counter
-  if (NumCounters > (1 << IndexBits)) begin : g_index_error
-    $error("hlv_ctx_counters: %0d counters need more than %0d index bits", NumCounters,
-           IndexBits);
-  end
+  // Keep each property on readable lines, because the formatter splits every $past call
+  // verilog_format: off
+  // Disable iff reads the asynchronous reset, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
 
   // A commit is either correct or incorrect, never both
   for (genvar port = 0; port < NumCommitPorts; port++) begin : g_commit_assert
@@ -133,14 +137,17 @@ module hlv_ctx_counters
         !(commit_event_i[port].correct && commit_event_i[port].incorrect));
   end
 
-  // Counters only count up between clears
+  // A counter holds without events and is zero after a clear
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
     for (genvar index = 0; index < NumCounters; index++) begin : g_counter_assert
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !$past(clear_i) && (increment_q[thread][index] == '0) |=>
-          $stable(counter_q[thread][index]));
+          !clear_i && (increment_q[thread][index] == '0) |=> $stable(counter_q[thread][index]));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          clear_i |=> (counter_q[thread][index] == '0) && (increment_q[thread][index] == '0));
     end
   end
+  /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
 `endif
 
 endmodule
