@@ -71,6 +71,9 @@ package hlv_pkg;
     CapReset: 2
   };
 
+  // Alternative configurations, used by the formal and layout builds
+  /* verilator lint_off UNUSEDPARAM */
+
   // Small enough for proofs, large enough that every collision still occurs
   localparam hlv_cfg_t HlvCfgFormal = '{
     SetBits: 2,
@@ -96,8 +99,11 @@ package hlv_pkg;
     WalkWait: 8,
     CapReset: 2
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // Derived sizes
+  // Each function reads only its own fields of the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned hlv_num_banks(hlv_cfg_t cfg);
     return 1 << cfg.BankBits;
   endfunction
@@ -113,6 +119,7 @@ package hlv_pkg;
   function automatic int unsigned hlv_vpq_entries(hlv_cfg_t cfg);
     return NumThreads * cfg.VpqPerThread;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Response reasons
   typedef enum logic [2:0] {

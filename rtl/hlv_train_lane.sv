@@ -1,0 +1,446 @@
+// Training lane of one thread
+
+module hlv_train_lane
+  import hlv_pkg::*;
+  import hlv_train_pkg::*;
+#(
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    parameter int unsigned Thread = 0,
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg)
+) (
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          issue_i,
+    input  hlv_train_op_t                                                 op_i,
+    input  logic                   [  NumDomains-1:0]                     suppress_i,
+    input  hlv_meta_t              [NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_rd_data_i,
+    input  hlv_values_t            [NumHalfBanks-1:0]                     value_rd_data_i,
+    input  hlv_train_pending_t     [    NumLanes-1:0]                     pending_i,
+    input  hlv_train_meta_write_t  [    NumLanes-1:0]                     landing_meta_i,
+    input  hlv_train_value_write_t [    NumLanes-1:0]                     landing_value_i,
+    input  hlv_train_meta_write_t  [    NumLanes-1:0]                     landed_meta_i,
+    input  hlv_train_value_write_t [    NumLanes-1:0]                     landed_value_i,
+    output hlv_train_pending_t                                            pending_o,
+    output hlv_train_meta_write_t                                         landing_meta_o,
+    output hlv_train_value_write_t                                        landing_value_o,
+    output hlv_train_meta_write_t                                         landed_meta_o,
+    output hlv_train_value_write_t                                        landed_value_o,
+    output hlv_victim_req_t                                               victim_req_o,
+    input  hlv_victim_rsp_t                                               victim_rsp_i,
+    output hlv_nru_touch_t                                                nru_touch_o,
+    output hlv_lane_value_read_t                                          value_read_o,
+    output logic                   [    NumSlots-1:0]                     counter_rd_en_o,
+    output logic                   [    NumSlots-1:0][CounterRowBits-1:0] counter_rd_row_o,
+    input  hlv_counter_row_t       [    NumSlots-1:0]                     counter_rd_data_i,
+    output hlv_counter_write_t     [    NumSlots-1:0]                     counter_write_o,
+    output logic                                                          occupancy_add_o,
+    output logic                   [  NumThreads-1:0]                     occupancy_sub_o,
+    output logic                                                          stale_o,
+    output logic                                                          refusal_o,
+    output logic                                                          cancel_o,
+    output logic                                                          allocation_o,
+    output logic                                                          written_o
+);
+
+  localparam int unsigned SetBits = Cfg.SetBits;
+  localparam int unsigned BankBits = Cfg.BankBits;
+  localparam int unsigned RowBits = hlv_row_bits(Cfg);
+  localparam int unsigned CounterSelBits = HistBits - CounterRowBits;
+  localparam logic [MaxSetBits-1:0] SetMask = MaxSetBits'((1 << SetBits) - 1);
+  localparam logic [NumWays-1:0] OwnWays = (Thread != 0) ? 4'b1100 : 4'b0011;
+  localparam logic [1:0] OwnHalf = (Thread != 0) ? 2'b10 : 2'b01;
+
+  // S1: identity forwarding and decision
+
+  logic                         s1_valid_q;
+  hlv_train_op_t                s1_op_q;
+  logic          [BankBits-1:0] s1_bank;
+  logic          [ RowBits-1:0] s1_row;
+  logic                         s1_shared;
+  logic          [         1:0] s1_halves;
+  logic          [ NumWays-1:0] s1_allowed;
+  hlv_meta_t     [ NumWays-1:0] s1_array;
+  hlv_meta_t     [ NumWays-1:0] s1_word;
+  hlv_line_id_t  [ NumWays-1:0] s1_id;
+  logic          [ NumWays-1:0] s1_match;
+  logic          [ NumWays-1:0] s1_search;
+  logic                         s1_named_ok;
+  logic                         s1_found;
+  logic                         s1_miss;
+  logic                         s1_allocate;
+  logic                         s1_keep;
+  logic          [         1:0] s1_way;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_op_q <= '0;
+    end else begin
+      s1_valid_q <= issue_i;
+      if (issue_i) begin
+        s1_op_q <= op_i;
+      end
+    end
+  end
+
+  // Locate the set
+  assign s1_bank = s1_op_q.entry.set[BankBits-1:0];
+  assign s1_row = s1_op_q.entry.set[SetBits-1:BankBits];
+  assign s1_shared = (s1_op_q.sharing == SharingShared);
+  assign s1_halves = s1_shared ? 2'b11 : OwnHalf;
+  assign s1_allowed = s1_shared ? 4'b1111 : OwnWays;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      s1_array[way] = meta_rd_data_i[{s1_bank, 1'(way/WaysPerHalf)}][way%WaysPerHalf];
+    end
+  end
+
+  hlv_train_snoop #(
+      .Cfg(Cfg)
+  ) u_snoop (
+      .set_i    (s1_op_q.entry.set),
+      .halves_i (s1_halves),
+      .array_i  (s1_array),
+      .landed_i (landed_meta_i),
+      .landing_i(landing_meta_i),
+      .pending_i(pending_i),
+      .word_o   (s1_word),
+      .id_o     (s1_id)
+  );
+
+  // Match the line of the update
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      s1_match[way] = s1_id[way].valid && (s1_id[way].owner == 1'(Thread)) &&
+          (s1_id[way].domain == s1_op_q.entry.domain) && (s1_id[way].tag == s1_op_q.entry.tag);
+    end
+  end
+
+  assign s1_search = s1_match & s1_allowed;
+  assign s1_named_ok = s1_allowed[s1_op_q.entry.way] && s1_match[s1_op_q.entry.way] &&
+      (s1_id[s1_op_q.entry.way].gen == s1_op_q.entry.gen);
+
+  // Check the generation of a hit, or search the allowed ways
+  always_comb begin
+    if (s1_op_q.entry.hit) begin
+      s1_found = s1_valid_q && s1_named_ok;
+      s1_miss  = 1'b0;
+      s1_way   = s1_op_q.entry.way;
+    end else begin
+      s1_found = s1_valid_q && (s1_search != '0);
+      s1_miss  = s1_valid_q && (s1_search == '0);
+      s1_way   = hlv_first_way(s1_search);
+    end
+    s1_allocate = s1_miss && !victim_rsp_i.refuse;
+    if (s1_allocate) begin
+      s1_way = victim_rsp_i.way;
+    end
+    s1_keep = s1_found || s1_allocate;
+  end
+
+  assign stale_o   = s1_valid_q && s1_op_q.entry.hit && !s1_named_ok;
+  assign refusal_o = s1_miss && victim_rsp_i.refuse;
+
+  // Ask for a victim on a miss
+  always_comb begin
+    victim_req_o = '0;
+    victim_req_o.valid = s1_miss;
+    victim_req_o.thread = 1'(Thread);
+    victim_req_o.set = s1_op_q.entry.set;
+    victim_req_o.sharing = s1_op_q.sharing;
+    victim_req_o.cap = s1_op_q.cap;
+    for (int way = 0; way < NumWays; way++) begin
+      victim_req_o.way_valid[way] = s1_id[way].valid;
+      victim_req_o.way_owner[way] = s1_id[way].owner;
+    end
+  end
+
+  // Touch the NRU bit of the trained way
+  always_comb begin
+    nru_touch_o = '0;
+    nru_touch_o.valid = s1_keep;
+    nru_touch_o.set = s1_op_q.entry.set;
+    nru_touch_o.way = s1_way;
+    nru_touch_o.allowed = s1_allowed;
+  end
+
+  // Read the values of an existing line
+  always_comb begin
+    value_read_o = '0;
+    value_read_o.valid = s1_found;
+    value_read_o.half = s1_way[1];
+    value_read_o.row = (MaxRowBits + 1)'({s1_row, s1_way[0]});
+  end
+
+  // S2: line forwarding, update rule, counter read
+
+  logic                          s2_valid_q;
+  logic                          s2_allocate_q;
+  logic         [           1:0] s2_way_q;
+  logic         [   GenBits-1:0] s2_gen_q;
+  hlv_meta_t    [   NumWays-1:0] s2_word_q;
+  logic         [MaxSetBits-1:0] s2_set_q;
+  logic         [DomainBits-1:0] s2_domain_q;
+  logic         [   TagBits-1:0] s2_tag_q;
+  logic         [ ValueBits-1:0] s2_value_q;
+  logic                          s2_last_value_q;
+  hlv_profile_e                  s2_profile_q;
+  hlv_sharing_e                  s2_sharing_q;
+
+  logic                          s2_cancel;
+  logic                          s2_write;
+  logic         [  BankBits-1:0] s2_bank;
+  logic         [   NumWays-1:0] s2_way_mask;
+  hlv_meta_t    [   NumWays-1:0] s2_word;
+  hlv_meta_t                     s2_old_meta;
+  hlv_values_t                   s2_old_values;
+  hlv_meta_t                     s2_new_meta;
+  hlv_values_t                   s2_new_values;
+  logic         [  NumSlots-1:0] s2_compared;
+  logic         [  NumSlots-1:0] s2_matched;
+  logic         [  NumSlots-1:0] s2_count_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_allocate_q <= 1'b0;
+      s2_way_q <= '0;
+      s2_gen_q <= '0;
+      s2_word_q <= '0;
+      s2_set_q <= '0;
+      s2_domain_q <= '0;
+      s2_tag_q <= '0;
+      s2_value_q <= '0;
+      s2_last_value_q <= 1'b0;
+      s2_profile_q <= ProfileFourBit;
+      s2_sharing_q <= SharingPartitioned;
+    end else begin
+      s2_valid_q <= s1_keep;
+      if (s1_keep) begin
+        s2_allocate_q <= s1_allocate;
+        s2_way_q <= s1_way;
+        s2_gen_q <= s1_id[s1_way].gen + GenBits'(s1_allocate);
+        s2_word_q <= s1_word;
+        s2_set_q <= s1_op_q.entry.set;
+        s2_domain_q <= s1_op_q.entry.domain;
+        s2_tag_q <= s1_op_q.entry.tag;
+        s2_value_q <= s1_op_q.entry.value;
+        s2_last_value_q <= s1_op_q.last_value;
+        s2_profile_q <= s1_op_q.profile;
+        s2_sharing_q <= s1_op_q.sharing;
+      end
+    end
+  end
+
+  // Cancel the write of a domain under invalidation
+  assign s2_cancel = s2_valid_q && suppress_i[s2_domain_q];
+  assign s2_write = s2_valid_q && !s2_cancel;
+  assign cancel_o = s2_cancel;
+  assign s2_bank = s2_set_q[BankBits-1:0];
+  assign s2_way_mask = NumWays'(1) << s2_way_q;
+
+  // Publish the decision to younger operations
+  always_comb begin
+    pending_o = '0;
+    pending_o.valid = s2_write;
+    pending_o.set = s2_set_q;
+    pending_o.ways = s2_way_mask;
+    pending_o.clear = 1'b0;
+    pending_o.id.valid = 1'b1;
+    pending_o.id.owner = 1'(Thread);
+    pending_o.id.domain = s2_domain_q;
+    pending_o.id.tag = s2_tag_q;
+    pending_o.id.gen = s2_gen_q;
+  end
+
+  // Take the writes landing in this cycle
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), landing_meta_i);
+    end
+    s2_old_meta = s2_word[s2_way_q];
+    s2_old_values = value_rd_data_i[{s2_bank, s2_way_q[1]}];
+    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landed_value_i);
+    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landing_value_i);
+  end
+
+  hlv_train_update u_update (
+      .old_meta_i  (s2_old_meta),
+      .old_values_i(s2_old_values),
+      .value_i     (s2_value_q),
+      .last_value_i(s2_last_value_q),
+      .allocate_i  (s2_allocate_q),
+      .thread_i    (1'(Thread)),
+      .domain_i    (s2_domain_q),
+      .tag_i       (s2_tag_q),
+      .meta_o      (s2_new_meta),
+      .values_o    (s2_new_values),
+      .compared_o  (s2_compared),
+      .matched_o   (s2_matched)
+  );
+
+  // Read the counters of the compared slots
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      s2_count_en[slot] = s2_write && !s2_allocate_q && s2_compared[slot];
+      counter_rd_en_o[slot] = s2_count_en[slot];
+      counter_rd_row_o[slot] = s2_old_meta.hist[slot][HistBits-1:CounterSelBits];
+    end
+  end
+
+  // S3: table write, counter update
+
+  hlv_train_meta_write_t                                       s3_meta_q;
+  hlv_train_value_write_t                                      s3_value_q;
+  logic                                                        s3_allocate_q;
+  logic                                                        s3_written_q;
+  logic                   [NumThreads-1:0]                     s3_sub_q;
+  logic                   [  NumSlots-1:0]                     s3_count_en_q;
+  logic                   [  NumSlots-1:0]                     s3_count_up_q;
+  logic                   [  NumSlots-1:0][CounterRowBits-1:0] s3_count_row_q;
+  logic                   [  NumSlots-1:0][CounterSelBits-1:0] s3_count_sel_q;
+  hlv_profile_e                                                s3_profile_q;
+  hlv_counter_row_t       [  NumSlots-1:0]                     s3_row_data;
+  hlv_counter_write_t     [  NumSlots-1:0]                     s3_counter;
+
+  hlv_train_meta_write_t                                       s4_meta_q;
+  hlv_train_value_write_t                                      s4_value_q;
+  hlv_counter_write_t     [  NumSlots-1:0]                     s4_counter_q;
+  hlv_counter_write_t     [  NumSlots-1:0]                     s5_counter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_meta_q <= '0;
+      s3_value_q <= '0;
+      s3_allocate_q <= 1'b0;
+      s3_written_q <= 1'b0;
+      s3_sub_q <= '0;
+      s3_count_en_q <= '0;
+      s3_count_up_q <= '0;
+      s3_count_row_q <= '0;
+      s3_count_sel_q <= '0;
+      s3_profile_q <= ProfileFourBit;
+    end else begin
+      s3_meta_q.set <= s2_set_q;
+      s3_meta_q.en <= s2_write ? s2_way_mask : '0;
+      s3_meta_q.meta <= {NumWays{s2_new_meta}};
+      s3_value_q.en <= s2_write;
+      s3_value_q.set <= s2_set_q;
+      s3_value_q.way <= s2_way_q;
+      s3_value_q.values <= s2_new_values;
+      s3_allocate_q <= s2_write && s2_allocate_q;
+      s3_written_q <= s2_write;
+      s3_sub_q <= '0;
+      if (s2_write && s2_allocate_q && s2_old_meta.valid) begin
+        s3_sub_q[s2_old_meta.owner] <= 1'b1;
+      end
+      s3_count_en_q <= s2_count_en;
+      s3_count_up_q <= s2_matched;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        s3_count_row_q[slot] <= s2_old_meta.hist[slot][HistBits-1:CounterSelBits];
+        s3_count_sel_q[slot] <= s2_old_meta.hist[slot][CounterSelBits-1:0];
+      end
+      s3_profile_q <= s2_profile_q;
+    end
+  end
+
+  assign landing_meta_o = s3_meta_q;
+  assign landing_value_o = s3_value_q;
+  assign occupancy_add_o = s3_allocate_q;
+  assign occupancy_sub_o = s3_sub_q;
+  assign allocation_o = s3_allocate_q;
+  assign written_o = s3_written_q;
+
+  // Update each counter from the youngest write of its row
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      s3_row_data[slot] = counter_rd_data_i[slot];
+      if (s5_counter_q[slot].en && (s5_counter_q[slot].row == s3_count_row_q[slot])) begin
+        s3_row_data[slot] = s5_counter_q[slot].data;
+      end
+      if (s4_counter_q[slot].en && (s4_counter_q[slot].row == s3_count_row_q[slot])) begin
+        s3_row_data[slot] = s4_counter_q[slot].data;
+      end
+      s3_counter[slot].en = s3_count_en_q[slot];
+      s3_counter[slot].row = s3_count_row_q[slot];
+      s3_counter[slot].data = hlv_counter_step(s3_row_data[slot], s3_count_sel_q[slot],
+                                               s3_count_up_q[slot], s3_profile_q);
+    end
+  end
+
+  // S4: counter write
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_meta_q <= '0;
+      s4_value_q <= '0;
+      s4_counter_q <= '0;
+      s5_counter_q <= '0;
+    end else begin
+      s4_meta_q <= s3_meta_q;
+      s4_value_q <= s3_value_q;
+      s4_counter_q <= s3_counter;
+      s5_counter_q <= s4_counter_q;
+    end
+  end
+
+  assign landed_meta_o   = s4_meta_q;
+  assign landed_value_o  = s4_value_q;
+  assign counter_write_o = s4_counter_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NumWays-1:0][NumWays-1:0] s2_duplicate;
+  hlv_meta_t [NumWays-1:0] s2_after;
+  logic [NumWays-1:0] s2_allowed;
+
+  assign s2_allowed = (s2_sharing_q == SharingShared) ? 4'b1111 : OwnWays;
+
+  // Set contents after this write
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      s2_after[way] = (2'(way) == s2_way_q) ? s2_new_meta : s2_word[way];
+    end
+    for (int first = 0; first < NumWays; first++) begin
+      for (int second = 0; second < NumWays; second++) begin
+        s2_duplicate[first][second] = (first < second) && s2_allowed[first] &&
+            s2_allowed[second] && s2_after[first].valid && s2_after[second].valid &&
+            (s2_after[first].owner == s2_after[second].owner) &&
+            (s2_after[first].domain == s2_after[second].domain) &&
+            (s2_after[first].tag == s2_after[second].tag);
+      end
+    end
+  end
+
+  a_no_duplicate_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_write |-> s2_duplicate == '0);
+
+  a_isolation_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_write |-> s2_new_meta.owner == 1'(Thread) && s2_allowed[s2_way_q]);
+
+  // A line of the other thread is only ever evicted, never updated
+  a_isolation_other_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_write && s2_old_meta.valid && s2_old_meta.owner != 1'(Thread) |-> s2_allocate_q);
+
+  a_update_same_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_write && !s2_allocate_q |-> s2_old_meta.valid && s2_old_meta.owner == 1'(Thread) &&
+      s2_old_meta.domain == s2_domain_q && s2_old_meta.tag == s2_tag_q &&
+      s2_old_meta.gen == s2_gen_q);
+
+  a_new_line_generation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_write && s2_allocate_q |-> s2_new_meta.gen == s2_gen_q);
+
+  a_victim_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_allocate |-> s1_allowed[victim_rsp_i.way]);
+
+  a_one_drop_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stale_o && refusal_o));
+`endif
+
+endmodule
