@@ -3,53 +3,52 @@
 module hlv_lookup
   import hlv_pkg::*;
 #(
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  parameter type lookup_req_t = hlv_lookup_req_t,
-  parameter type lookup_rsp_t = hlv_lookup_rsp_t,
-  parameter type flush_req_t = hlv_flush_req_t,
-  localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
-  localparam int unsigned RowBits = hlv_row_bits(Cfg)
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    parameter type lookup_req_t = hlv_lookup_req_t,
+    parameter type lookup_rsp_t = hlv_lookup_rsp_t,
+    parameter type flush_req_t = hlv_flush_req_t,
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
+    localparam int unsigned RowBits = hlv_row_bits(Cfg)
 ) (
-  input  logic                                                                  clk_i,
-  input  logic                                                                  rst_ni,
-  input  lookup_req_t          [NumLookupPorts-1:0]                             lookup_req_i,
-  output lookup_rsp_t          [NumLookupPorts-1:0]                             lookup_rsp_o,
-  input  flush_req_t           [    NumThreads-1:0]                             flush_req_i,
-  input  hlv_mode_t                                                             mode_i,
-  input  logic                                                                  init_busy_i,
-  input  logic                 [    NumDomains-1:0]                             suppress_i,
-  output hlv_vpq_alloc_t       [NumLookupPorts-1:0]                             vpq_alloc_o,
-  input  logic                 [NumLookupPorts-1:0]                             vpq_grant_i,
-  input  logic                 [NumLookupPorts-1:0][  VpqIdxBits-1:0]           vpq_idx_i,
-  output hlv_vpq_result_t      [NumLookupPorts-1:0]                             vpq_result_o,
-  input  hlv_lane_req_t        [      NumLanes-1:0]                             lane_req_i,
-  output logic                 [      NumLanes-1:0]                             lane_grant_o,
-  input  hlv_lane_value_read_t [      NumLanes-1:0]                             lane_value_read_i,
-  output logic                 [ NumReadCopies-1:0][NumHalfBanks-1:0]           meta_rd_en_o,
-  output logic                 [ NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row_o,
-  input  hlv_meta_t            [ NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
-  output logic                 [ NumReadCopies-1:0][NumHalfBanks-1:0]           value_rd_en_o,
-  output logic                 [ NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_o,
-  input  hlv_values_t          [ NumReadCopies-1:0][NumHalfBanks-1:0]           value_rd_data_i,
-  input  hlv_hb_write_t        [  NumHalfBanks-1:0]                             table_write_i,
-  output hlv_conf_req_t        [NumLookupPorts-1:0]                             conf_req_o,
-  output hlv_values_t          [NumLookupPorts-1:0]                             conf_values_o,
-  input  logic                 [NumLookupPorts-1:0]                             conf_predict_i,
-  input  logic                 [NumLookupPorts-1:0][   ValueBits-1:0]           conf_value_i,
-  output hlv_lookup_event_t    [NumLookupPorts-1:0]                             lookup_event_o
+    input logic clk_i,
+    input logic rst_ni,
+    input lookup_req_t [NumLookupPorts-1:0] lookup_req_i,
+    output lookup_rsp_t [NumLookupPorts-1:0] lookup_rsp_o,
+    input flush_req_t [NumThreads-1:0] flush_req_i,
+    input hlv_mode_t mode_i,
+    input logic init_busy_i,
+    input logic [NumDomains-1:0] suppress_i,
+    output hlv_vpq_alloc_t [NumLookupPorts-1:0] vpq_alloc_o,
+    input logic [NumLookupPorts-1:0] vpq_grant_i,
+    input logic [NumLookupPorts-1:0][VpqIdxBits-1:0] vpq_idx_i,
+    output hlv_vpq_result_t [NumLookupPorts-1:0] vpq_result_o,
+    input hlv_lane_req_t [NumLanes-1:0] lane_req_i,
+    output logic [NumLanes-1:0] lane_grant_o,
+    input hlv_lane_value_read_t [NumLanes-1:0] lane_value_read_i,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0] meta_rd_en_o,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row_o,
+    input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en_o,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_o,
+    input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
+    input hlv_hb_write_t [NumHalfBanks-1:0] table_write_i,
+    output hlv_conf_req_t [NumLookupPorts-1:0] conf_req_o,
+    output hlv_values_t [NumLookupPorts-1:0] conf_values_o,
+    input logic [NumLookupPorts-1:0] conf_predict_i,
+    input logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value_i,
+    output hlv_lookup_event_t [NumLookupPorts-1:0] lookup_event_o
 );
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned BankBits = Cfg.BankBits;
-  localparam int unsigned HalfBankBits = BankBits + 1;
   localparam int unsigned NumReadPorts = NumReadCopies * NumHalfBanks;
   localparam int unsigned WayBits = $clog2(NumWays);
+  localparam int unsigned LaneBits = $clog2(NumLanes);
 
   typedef logic [NumReadPorts-1:0] read_mask_t;
   typedef logic [NumHalfBanks-1:0] write_mask_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [RowBits-1:0] row_t;
-  typedef logic [HalfBankBits-1:0] half_bank_t;
 
   // Lookup fields carried from C0 to C1
   typedef struct packed {
@@ -68,7 +67,7 @@ module hlv_lookup
   // Lookup fields carried from C1 to C2
   typedef struct packed {
     logic thread;
-    bank_t bank;
+    logic [BankBits:0] half_bank;
     logic [RobIdBits-1:0] rob_id;
     logic [VpqIdxBits-1:0] vpq_idx;
     logic [WayBits-1:0] way;
@@ -104,15 +103,19 @@ module hlv_lookup
     return mask;
   endfunction
 
-  // ---------------------------------------------------------------------------
+  // The occupancy caps are for allocation only and not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_caps;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_caps = ^mode_i.cap;
+
   // C0: hash, kill and admission
-  // ---------------------------------------------------------------------------
 
   logic        [NumLookupPorts-1:0][SetBits-1:0] set_c0;
   bank_t       [NumLookupPorts-1:0]              bank_c0;
   row_t        [NumLookupPorts-1:0]              row_c0;
   logic        [NumLookupPorts-1:0][TagBits-1:0] tag_c0;
-  logic        [NumLookupPorts-1:0][       1:0] halves_c0;
+  logic        [NumLookupPorts-1:0][        1:0] halves_c0;
   read_mask_t  [NumLookupPorts-1:0]              need_c0;
   logic        [NumLookupPorts-1:0]              live_c0;
   logic        [NumLookupPorts-1:0]              request_c0;
@@ -164,30 +167,26 @@ module hlv_lookup
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C0/S0: read port arbiter
-  // ---------------------------------------------------------------------------
 
-  logic        favourite_q;
-  read_mask_t  [NumLanes-1:0]       lane_read_need;
-  write_mask_t [NumLanes-1:0]       lane_write_need;
-  read_mask_t                       urgent_read_taken;
-  write_mask_t                      urgent_write_taken;
-  read_mask_t                       read_taken;
-  write_mask_t                      write_taken;
-  logic        [NumLanes-1:0]       lane_grant;
-  logic        [NumLookupPorts-1:0] lookup_blocked;
-  logic        [NumLookupPorts-1:0] leader_c0;
-  logic        [NumLookupPorts-1:0] leader_grant_c0;
-  logic        [NumLookupPorts-1:0] group_grant_c0;
-  logic [NumLookupPorts-1:0][NumLookupPorts-1:0] identical;
-  logic [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
-  logic        [NumThreads-1:0][31:0] thread_lane_order;
+  logic                                                 favourite_q;
+  read_mask_t  [      NumLanes-1:0]                     lane_read_need;
+  write_mask_t [      NumLanes-1:0]                     lane_write_need;
+  read_mask_t                                           urgent_read_taken;
+  read_mask_t                                           read_taken;
+  write_mask_t                                          write_taken;
+  logic        [      NumLanes-1:0]                     lane_grant;
+  logic        [NumLookupPorts-1:0]                     lookup_blocked;
+  logic        [NumLookupPorts-1:0]                     leader_grant_c0;
+  logic        [NumLookupPorts-1:0]                     group_grant_c0;
+  logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] identical;
+  logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
+  logic        [    NumThreads-1:0][      LaneBits-1:0] thread_lane_order;
 
-  // Needs of the lanes
+  // Decode the ports and slots each lane needs
   always_comb begin
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      lane_read_need[lane] = '0;
+      lane_read_need[lane]  = '0;
       lane_write_need[lane] = '0;
       if (lane_req_i[lane].valid) begin
         lane_read_need[lane] = read_mask(lane_req_i[lane].copy, bank_t'(lane_req_i[lane].bank),
@@ -195,11 +194,11 @@ module hlv_lookup
         lane_write_need[lane] = write_mask(bank_t'(lane_req_i[lane].bank), lane_req_i[lane].halves);
       end
     end
-    thread_lane_order[0] = 32'(favourite_q);
-    thread_lane_order[1] = 32'(!favourite_q);
+    thread_lane_order[0] = LaneBits'(favourite_q);
+    thread_lane_order[1] = LaneBits'(!favourite_q);
   end
 
-  // Pair relations between lookups, independent of the VPQ grant
+  // Compare lookup pairs ahead of the VPQ grant
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       for (int unsigned q = 0; q < NumLookupPorts; q++) begin
@@ -212,9 +211,9 @@ module hlv_lookup
   end
 
   always_comb begin
-    read_taken = '0;
+    read_taken  = '0;
     write_taken = '0;
-    lane_grant = '0;
+    lane_grant  = '0;
 
     // Grant an urgent walk operation
     if (lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent) begin
@@ -234,21 +233,14 @@ module hlv_lookup
       end
     end
     urgent_read_taken = read_taken;
-    urgent_write_taken = write_taken;
 
     // Grant lookup groups in port order. Lookups of different threads use
     // different copies, so port order gives the same result as thread order.
+    // A later member of a group needs the same ports as its first member, so
+    // it never wins them itself and joins the first member's grant instead.
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      lookup_blocked[p] = |(need_c0[p] & urgent_read_taken);
-      leader_c0[p] = admitted_c0[p];
-      leader_grant_c0[p] = 1'b0;
-      group_grant_c0[p] = 1'b0;
-      for (int unsigned q = 0; q < p; q++) begin
-        if (admitted_c0[q] && identical[q][p]) begin
-          leader_c0[p] = 1'b0;
-        end
-      end
-      leader_grant_c0[p] = leader_c0[p] && !lookup_blocked[p];
+      lookup_blocked[p]  = |(need_c0[p] & urgent_read_taken);
+      leader_grant_c0[p] = admitted_c0[p] && !lookup_blocked[p];
       for (int unsigned q = 0; q < p; q++) begin
         if (leader_grant_c0[q] && overlap[q][p]) begin
           leader_grant_c0[p] = 1'b0;
@@ -294,7 +286,7 @@ module hlv_lookup
   always_comb begin
     for (int unsigned c = 0; c < NumReadCopies; c++) begin
       for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        meta_rd_en_o[c][hb] = read_taken[c*NumHalfBanks+hb];
+        meta_rd_en_o[c][hb]  = read_taken[c*NumHalfBanks+hb];
         meta_rd_row_o[c][hb] = '0;
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
           if (lane_grant[lane] && lane_read_need[lane][c*NumHalfBanks+hb]) begin
@@ -315,42 +307,51 @@ module hlv_lookup
     if (!rst_ni) begin
       favourite_q <= 1'b0;
     end else if (lane_req_i[0].valid && lane_req_i[1].valid &&
-                 lane_grant[favourite_q] && !lane_grant[!favourite_q]) begin
+                 lane_grant[thread_lane_order[0]] && !lane_grant[thread_lane_order[1]]) begin
       favourite_q <= !favourite_q;
     end
   end
 
   // Remember where each lane issued, for its value read in S1
-  logic        [NumLanes-1:0] lane_issued_q;
-  logic        [NumLanes-1:0] lane_copy_q;
-  bank_t       [NumLanes-1:0] lane_bank_q;
-  logic [NumLanes-1:0][1:0] lane_halves_q;
+  logic  [NumLanes-1:0]      lane_issued_q;
+  logic  [NumLanes-1:0]      lane_copy_q;
+  bank_t [NumLanes-1:0]      lane_bank_q;
+  logic  [NumLanes-1:0][1:0] lane_halves_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_issued_q <= '0;
-      lane_copy_q <= '0;
-      lane_bank_q <= '0;
+      lane_copy_q   <= '0;
+      lane_bank_q   <= '0;
       lane_halves_q <= '0;
     end else begin
       lane_issued_q <= lane_grant;
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        lane_copy_q[lane] <= lane_req_i[lane].copy;
-        lane_bank_q[lane] <= bank_t'(lane_req_i[lane].bank);
+        lane_copy_q[lane]   <= lane_req_i[lane].copy;
+        lane_bank_q[lane]   <= bank_t'(lane_req_i[lane].bank);
         lane_halves_q[lane] <= lane_req_i[lane].halves;
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C0 to C1 registers
-  // ---------------------------------------------------------------------------
 
-  stage_ctrl_t [NumLookupPorts-1:0]                 ctrl_c1_q;
-  logic        [NumLookupPorts-1:0]                 leader_c1_q;
-  c1_data_t    [NumLookupPorts-1:0]                 data_c1_q;
-  logic        [NumLookupPorts-1:0][  NumWays-1:0] meta_fwd_c1_q;
-  hlv_meta_t   [NumLookupPorts-1:0][  NumWays-1:0] meta_fwd_data_c1_q;
+  hlv_hb_write_t [NumLookupPorts-1:0][1:0] half_write_c0;
+
+  // Select the writes of the bank being read
+  always_comb begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        half_write_c0[p][half] = table_write_i[{bank_c0[p], 1'(half)}];
+      end
+    end
+  end
+
+  stage_ctrl_t [NumLookupPorts-1:0]              ctrl_c1_q;
+  logic        [NumLookupPorts-1:0]              leader_c1_q;
+  c1_data_t    [NumLookupPorts-1:0]              data_c1_q;
+  logic        [NumLookupPorts-1:0][NumWays-1:0] meta_fwd_c1_q;
+  hlv_meta_t   [NumLookupPorts-1:0][NumWays-1:0] meta_fwd_data_c1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,9 +368,8 @@ module hlv_lookup
 
         // Register the table writes of C0 that hit the rows being read
         for (int unsigned way = 0; way < NumWays; way++) begin
-          meta_fwd_c1_q[p][way] <=
-              table_write_i[{bank_c0[p], 1'(way >> 1)}].meta_en[way&1] &&
-              table_write_i[{bank_c0[p], 1'(way >> 1)}].row == MaxRowBits'(row_c0[p]);
+          meta_fwd_c1_q[p][way] <= half_write_c0[p][way>>1].meta_en[way&1] &&
+              half_write_c0[p][way>>1].row == MaxRowBits'(row_c0[p]);
         end
       end
     end
@@ -388,40 +388,43 @@ module hlv_lookup
       data_c1_q[p].last_value <= mode_i.last_value;
       data_c1_q[p].profile <= mode_i.profile;
       for (int unsigned way = 0; way < NumWays; way++) begin
-        meta_fwd_data_c1_q[p][way] <= table_write_i[{bank_c0[p], 1'(way >> 1)}].meta[way&1];
+        meta_fwd_data_c1_q[p][way] <= half_write_c0[p][way>>1].meta[way&1];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C1: snapshot, match and value read
-  // ---------------------------------------------------------------------------
 
-  hlv_meta_t  [NumLookupPorts-1:0][NumWays-1:0] snapshot_c1;
-  logic       [NumLookupPorts-1:0][NumWays-1:0] match_c1;
-  logic       [NumLookupPorts-1:0][NumWays-1:0] value_fwd_way_c1;
-  logic       [NumLookupPorts-1:0]              hit_c1;
-  logic       [NumLookupPorts-1:0][WayBits-1:0] hit_way_c1;
-  hlv_meta_t  [NumLookupPorts-1:0]              hit_meta_c1;
-  logic       [NumLookupPorts-1:0]              kill_c1;
-  logic       [NumLookupPorts-1:0]              value_fwd_c1;
-  hlv_values_t [NumLookupPorts-1:0]             value_fwd_data_c1;
+  hlv_hb_write_t [NumLookupPorts-1:0][        1:0]                  half_write_c1;
+  hlv_meta_t     [NumLookupPorts-1:0][        1:0][WaysPerHalf-1:0] half_read_c1;
+  logic          [NumLookupPorts-1:0][ BankBits:0]                  hit_half_bank_c1;
+  hlv_meta_t     [NumLookupPorts-1:0][NumWays-1:0]                  snapshot_c1;
+  logic          [NumLookupPorts-1:0][NumWays-1:0]                  match_c1;
+  logic          [NumLookupPorts-1:0][NumWays-1:0]                  value_fwd_way_c1;
+  logic          [NumLookupPorts-1:0]                               hit_c1;
+  logic          [NumLookupPorts-1:0][WayBits-1:0]                  hit_way_c1;
+  hlv_meta_t     [NumLookupPorts-1:0]                               hit_meta_c1;
+  logic          [NumLookupPorts-1:0]                               kill_c1;
+  logic          [NumLookupPorts-1:0]                               value_fwd_c1;
+  hlv_values_t   [NumLookupPorts-1:0]                               value_fwd_data_c1;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      hit_way_c1[p] = '0;
+      hit_way_c1[p]  = '0;
       hit_meta_c1[p] = '0;
+      for (int unsigned half = 0; half < 2; half++) begin
+        half_write_c1[p][half] = table_write_i[{data_c1_q[p].bank, 1'(half)}];
+        half_read_c1[p][half]  = meta_rd_data_i[data_c1_q[p].thread][{data_c1_q[p].bank, 1'(half)}];
+      end
       for (int unsigned way = 0; way < NumWays; way++) begin
         // Build the snapshot: array, then the C0 write, then the C1 write
-        snapshot_c1[p][way] =
-            meta_rd_data_i[data_c1_q[p].thread][{data_c1_q[p].bank, 1'(way >> 1)}][way&1];
+        snapshot_c1[p][way] = half_read_c1[p][way>>1][way&1];
         if (meta_fwd_c1_q[p][way]) begin
           snapshot_c1[p][way] = meta_fwd_data_c1_q[p][way];
         end
-        if (table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].meta_en[way&1] &&
-            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].row ==
-            MaxRowBits'(data_c1_q[p].row)) begin
-          snapshot_c1[p][way] = table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].meta[way&1];
+        if (half_write_c1[p][way>>1].meta_en[way&1] &&
+            half_write_c1[p][way>>1].row == MaxRowBits'(data_c1_q[p].row)) begin
+          snapshot_c1[p][way] = half_write_c1[p][way>>1].meta[way&1];
         end
 
         // Match thread, domain and tag in the ways read
@@ -431,10 +434,9 @@ module hlv_lookup
             snapshot_c1[p][way].tag == data_c1_q[p].tag;
 
         // Flag a C1 value write of the same row and way
-        value_fwd_way_c1[p][way] = table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].value_en &&
-            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].row ==
-            MaxRowBits'(data_c1_q[p].row) &&
-            table_write_i[{data_c1_q[p].bank, 1'(way >> 1)}].value_way == 1'(way & 1);
+        value_fwd_way_c1[p][way] = half_write_c1[p][way>>1].value_en &&
+            half_write_c1[p][way>>1].row == MaxRowBits'(data_c1_q[p].row) &&
+            half_write_c1[p][way>>1].value_way == 1'(way & 1);
 
         if (match_c1[p][way]) begin
           hit_way_c1[p] |= WayBits'(way);
@@ -443,7 +445,8 @@ module hlv_lookup
       end
       hit_c1[p] = ctrl_c1_q[p].granted && (|match_c1[p]);
       value_fwd_c1[p] = |(match_c1[p] & value_fwd_way_c1[p]);
-      value_fwd_data_c1[p] = table_write_i[{data_c1_q[p].bank, hit_way_c1[p][1]}].values;
+      hit_half_bank_c1[p] = {data_c1_q[p].bank, hit_way_c1[p][1]};
+      value_fwd_data_c1[p] = half_write_c1[p][hit_way_c1[p][1]].values;
 
       // Kill on a flush of the lookup's thread
       kill_c1[p] = flush_req_i[data_c1_q[p].thread].valid &&
@@ -462,28 +465,30 @@ module hlv_lookup
   // Drive the value read ports won in the previous cycle. A group reads on its
   // leader's port only, and the read is not gated by a flush, because other
   // members of the group may survive it.
+  logic [NumLanes-1:0][BankBits:0] lane_value_half_bank;
+
   always_comb begin
-    value_rd_en_o = '0;
+    value_rd_en_o  = '0;
     value_rd_row_o = '0;
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       if (leader_c1_q[p] && hit_c1[p]) begin
-        value_rd_en_o[data_c1_q[p].thread][{data_c1_q[p].bank, hit_way_c1[p][1]}] = 1'b1;
-        value_rd_row_o[data_c1_q[p].thread][{data_c1_q[p].bank, hit_way_c1[p][1]}] =
-            {data_c1_q[p].row, hit_way_c1[p][0]};
+        value_rd_en_o[data_c1_q[p].thread][hit_half_bank_c1[p]] = 1'b1;
+        value_rd_row_o[data_c1_q[p].thread][hit_half_bank_c1[p]] = {
+          data_c1_q[p].row, hit_way_c1[p][0]
+        };
       end
     end
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_value_half_bank[lane] = {lane_bank_q[lane], lane_value_read_i[lane].half};
       if (lane_issued_q[lane] && lane_value_read_i[lane].valid) begin
-        value_rd_en_o[lane_copy_q[lane]][{lane_bank_q[lane], lane_value_read_i[lane].half}] = 1'b1;
-        value_rd_row_o[lane_copy_q[lane]][{lane_bank_q[lane], lane_value_read_i[lane].half}] =
+        value_rd_en_o[lane_copy_q[lane]][lane_value_half_bank[lane]] = 1'b1;
+        value_rd_row_o[lane_copy_q[lane]][lane_value_half_bank[lane]] =
             lane_value_read_i[lane].row[RowBits:0];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C1 to C2 registers
-  // ---------------------------------------------------------------------------
 
   stage_ctrl_t [NumLookupPorts-1:0] ctrl_c2_q;
   logic        [NumLookupPorts-1:0] hit_c2_q;
@@ -497,8 +502,10 @@ module hlv_lookup
       value_fwd_c2_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-        ctrl_c2_q[p] <= ctrl_c1_q[p];
         ctrl_c2_q[p].valid <= ctrl_c1_q[p].valid && !kill_c1[p];
+        ctrl_c2_q[p].admitted <= ctrl_c1_q[p].admitted;
+        ctrl_c2_q[p].granted <= ctrl_c1_q[p].granted;
+        ctrl_c2_q[p].reason <= ctrl_c1_q[p].reason;
         hit_c2_q[p] <= hit_c1[p];
         value_fwd_c2_q[p] <= value_fwd_c1[p];
       end
@@ -508,7 +515,7 @@ module hlv_lookup
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       data_c2_q[p].thread <= data_c1_q[p].thread;
-      data_c2_q[p].bank <= data_c1_q[p].bank;
+      data_c2_q[p].half_bank <= hit_half_bank_c1[p];
       data_c2_q[p].rob_id <= data_c1_q[p].rob_id;
       data_c2_q[p].vpq_idx <= data_c1_q[p].vpq_idx;
       data_c2_q[p].way <= hit_way_c1[p];
@@ -517,9 +524,7 @@ module hlv_lookup
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C2: values, prediction, VPQ result and response
-  // ---------------------------------------------------------------------------
 
   logic        [NumLookupPorts-1:0] kill_c2;
   logic        [NumLookupPorts-1:0] predicted_c2;
@@ -533,8 +538,7 @@ module hlv_lookup
       if (value_fwd_c2_q[p]) begin
         conf_values_o[p] = data_c2_q[p].values;
       end else begin
-        conf_values_o[p] = value_rd_data_i[data_c2_q[p].thread][{data_c2_q[p].bank,
-                                                                  data_c2_q[p].way[1]}];
+        conf_values_o[p] = value_rd_data_i[data_c2_q[p].thread][data_c2_q[p].half_bank];
       end
 
       kill_c2[p] = flush_req_i[data_c2_q[p].thread].valid &&
@@ -575,9 +579,7 @@ module hlv_lookup
     end
   end
 
-  // ---------------------------------------------------------------------------
   // C3: response and event
-  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,5 +601,176 @@ module hlv_lookup
       lookup_event_o[p].reason = rsp_q[p].reason;
     end
   end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Reference pipeline of the requests that must be answered
+  logic [NumLookupPorts-1:0][2:0] expect_valid_q;
+  logic [NumLookupPorts-1:0][2:0] expect_thread_q;
+  logic [NumLookupPorts-1:0][2:0][RobIdBits-1:0] expect_rob_id_q;
+  logic [NumLookupPorts-1:0][1:0] expect_entry_q;
+  logic [NumLookupPorts-1:0][1:0][VpqIdxBits-1:0] expect_idx_q;
+  logic [NumLookupPorts-1:0] hit_line_valid_c2_q;
+  logic [NumLookupPorts-1:0] hit_line_owner_c2_q;
+  logic [NumLookupPorts-1:0][DomainBits-1:0] hit_line_domain_c2_q;
+  logic [NumLookupPorts-1:0][DomainBits-1:0] domain_c2_q;
+
+  function automatic logic squashed_by_flush(logic thread, logic [RobIdBits-1:0] rob_id);
+    return flush_req_i[thread].valid && hlv_rob_squashed(rob_id, flush_req_i[thread].rob_id);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+      expect_thread_q <= '0;
+      expect_rob_id_q <= '0;
+      expect_entry_q <= '0;
+      expect_idx_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        expect_valid_q[p][0] <= lookup_req_i[p].valid && !squashed_by_flush(
+            lookup_req_i[p].thread, lookup_req_i[p].rob_id
+        );
+        expect_thread_q[p][0] <= lookup_req_i[p].thread;
+        expect_rob_id_q[p][0] <= lookup_req_i[p].rob_id;
+        expect_entry_q[p][0] <= vpq_alloc_o[p].valid && vpq_grant_i[p];
+        expect_idx_q[p][0] <= vpq_idx_i[p];
+        for (int unsigned stage = 1; stage < 3; stage++) begin
+          expect_valid_q[p][stage] <= expect_valid_q[p][stage-1] && !squashed_by_flush(
+              expect_thread_q[p][stage-1], expect_rob_id_q[p][stage-1]
+          );
+          expect_thread_q[p][stage] <= expect_thread_q[p][stage-1];
+          expect_rob_id_q[p][stage] <= expect_rob_id_q[p][stage-1];
+        end
+        expect_entry_q[p][1] <= expect_entry_q[p][0];
+        expect_idx_q[p][1]   <= expect_idx_q[p][0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      hit_line_valid_c2_q[p] <= hit_meta_c1[p].valid;
+      hit_line_owner_c2_q[p] <= hit_meta_c1[p].owner;
+      hit_line_domain_c2_q[p] <= hit_meta_c1[p].domain;
+      domain_c2_q[p] <= data_c1_q[p].domain;
+    end
+  end
+
+  // Count the requesters of every read port, write slot and value port
+  logic read_port_twice;
+  logic write_slot_twice;
+  logic value_port_twice;
+  read_mask_t read_claimed;
+  write_mask_t write_claimed;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_claimed;
+
+  always_comb begin
+    read_port_twice = 1'b0;
+    write_slot_twice = 1'b0;
+    value_port_twice = 1'b0;
+    read_claimed = '0;
+    write_claimed = '0;
+    value_claimed = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_grant[lane]) begin
+        read_port_twice |= |(read_claimed & lane_read_need[lane]);
+        write_slot_twice |= |(write_claimed & lane_write_need[lane]);
+        read_claimed |= lane_read_need[lane];
+        write_claimed |= lane_write_need[lane];
+      end
+    end
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (leader_grant_c0[p]) begin
+        read_port_twice |= |(read_claimed & need_c0[p]);
+        read_claimed |= need_c0[p];
+      end
+    end
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (leader_c1_q[p] && hit_c1[p]) begin
+        value_port_twice |= value_claimed[data_c1_q[p].thread][hit_half_bank_c1[p]];
+        value_claimed[data_c1_q[p].thread][hit_half_bank_c1[p]] = 1'b1;
+      end
+    end
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_issued_q[lane] && lane_value_read_i[lane].valid) begin
+        value_port_twice |= value_claimed[lane_copy_q[lane]][lane_value_half_bank[lane]];
+        value_claimed[lane_copy_q[lane]][lane_value_half_bank[lane]] = 1'b1;
+      end
+    end
+  end
+
+  a_read_port_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_port_twice);
+
+  a_write_slot_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_slot_twice);
+
+  a_value_port_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !value_port_twice);
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_assert
+    a_lane_grant_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_grant_o[lane] |-> lane_req_i[lane].valid);
+
+    // A lane reads values only in S1, on a half it was granted in S0
+    a_lane_value_read_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_value_read_i[lane].valid |->
+        lane_issued_q[lane] && lane_halves_q[lane][lane_value_read_i[lane].half]);
+  end
+
+  for (genvar p = 0; p < NumLookupPorts; p++) begin : g_port_assert
+    a_vpq_grant_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vpq_grant_i[p] |-> vpq_alloc_o[p].valid);
+
+    a_one_hit_way :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctrl_c1_q[p].valid && ctrl_c1_q[p].granted |-> $onehot0(
+        match_c1[p]
+    ));
+
+    // Isolation: a prediction only comes from a line of the requester's
+    // thread and domain
+    a_predict_own_context :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vpq_result_o[p].valid && vpq_result_o[p].result.predicted |->
+        hit_line_valid_c2_q[p] && hit_line_owner_c2_q[p] == data_c2_q[p].thread &&
+        hit_line_domain_c2_q[p] == domain_c2_q[p]);
+
+    a_conf_req_own_context :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        conf_req_o[p].valid |->
+        hit_meta_c1[p].valid && hit_meta_c1[p].owner == data_c1_q[p].thread &&
+        hit_meta_c1[p].domain == data_c1_q[p].domain);
+
+    a_response_after_three :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_rsp_o[p].valid == expect_valid_q[p][2]);
+
+    a_response_rob_id :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_rsp_o[p].valid |-> lookup_rsp_o[p].rob_id == expect_rob_id_q[p][2]);
+
+    a_result_for_granted_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vpq_result_o[p].valid |->
+        expect_entry_q[p][1] && vpq_result_o[p].idx == expect_idx_q[p][1]);
+
+    a_prediction_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_rsp_o[p].valid |->
+        lookup_rsp_o[p].predicted == (lookup_rsp_o[p].reason == ReasonPredicted));
+
+    a_entry_with_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_rsp_o[p].valid |->
+        lookup_rsp_o[p].vpq_valid == (lookup_rsp_o[p].reason inside {ReasonBankConflict,
+            ReasonTagMiss, ReasonLowConf, ReasonPredicted}));
+  end
+`endif
 
 endmodule
