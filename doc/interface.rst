@@ -339,7 +339,8 @@ The check passes when the entry is held by a load of thread *T* with an equal
    * - Check passes, lookup predicted, ``consumed`` set, values differ
      - Mispredict. The value is stored for training.
    * - Check passes, ``consumed`` set, lookup did not predict
-     - Protocol error, counted, and reported as a mispredict.
+     - Protocol error, counted, and reported as a mispredict. The value is
+       stored for training.
    * - Check passes, any other case
      - The value is stored for training. Not reported.
    * - Check fails, ``consumed`` set
@@ -369,7 +370,8 @@ to the thread's training queue. If it was not written back in an earlier
 cycle, it is counted as a protocol error and does not train. A commit in the
 same cycle as a flush that squashes it is ignored.
 
-Two commits of one thread in one cycle are taken in port order. A commit of a
+Two commits of one thread in one cycle are taken in port order, so a second
+commit of the same entry in that cycle fails its check. A commit of a
 load whose lookup was refused an entry is not possible, because such a load
 has no VPQ index.
 
@@ -409,8 +411,15 @@ mode allows (one half in partitioned mode, both in shared mode) and the
 write ports of those halves three cycles later. Only one training or walk
 operation is issued per half-bank per cycle.
 
-The oldest update of a thread becomes urgent when it has waited 8 cycles or
-when the thread's queue holds 12 or more updates. Priorities for a read port
+An update with the same set, tag, domain and sharing mode as the previous
+update of its thread, issued in the cycle before, takes the line from that
+update and needs no read port, only the write ports. A load that commits
+every cycle therefore trains every cycle while its lookups keep the read
+port.
+
+The oldest update of a thread becomes urgent when it has been the oldest for
+8 cycles without issuing, or when the thread's queue holds 12 or more
+updates. Priorities for a read port
 of thread *T*, highest first:
 
 #. an urgent walk operation that uses thread *T*'s port,
@@ -420,12 +429,12 @@ of thread *T*, highest first:
 #. a non-urgent walk operation that uses thread *T*'s port.
 
 When updates of both threads need the write ports of one half-bank, the
-thread that lost the last such contest goes first. An urgent update therefore
-issues within 3 cycles of becoming urgent, an update is written within 11
-cycles of becoming the oldest, and an update that enters the input stage
-with 17 updates ahead of it is written within 18 x 11 + 4 cycles. The bound
-from commit to line write is therefore 202 cycles, and the counters follow
-one cycle later.
+thread that lost the last such contest goes first. An urgent update can
+lose only to an urgent walk operation and once to the other thread, so the
+oldest update issues within 11 cycles of becoming the oldest and writes its
+line 3 cycles after issue. An update enters the input stage in cycle *c* + 1
+with at most 17 updates ahead of it, so it issues by cycle *c* + 1 + 18 x 11
+and writes its line by cycle *c* + 202. Its counters follow one cycle later.
 
 Update rule
 ~~~~~~~~~~~
@@ -443,6 +452,8 @@ allocates a new line (see `Replacement`_).
 For an update of an existing line, each valid slot is compared with the
 actual value on all 64 bits. In last-value mode only slot 0 is compared.
 
+- A history shifts left by one bit and takes the outcome in bit 0
+  (``history = {history[8:0], outcome}``).
 - A matching slot shifts 1 into its history and its counter is incremented,
   saturating at 15 in the 4-bit profile and 31 in the 5-bit profile.
 - Every other compared slot shifts 0 into its history and its counter is
@@ -563,7 +574,9 @@ Registers
 ---------
 
 The APB4 slave has no wait states and a 12-bit byte address. Registers are 32
-bits wide. ``PREADY`` follows ``ready_o``. Writes honour ``PSTRB`` byte by
+bits wide and reserved bits read 0. ``PREADY`` follows ``ready_o``, so a
+transfer presented during reset waits, and its access completes in the
+first cycle in which ``ready_o`` is high. Writes honour ``PSTRB`` byte by
 byte. ``PSLVERR`` is returned, and the access has no effect, for an address
 that is not in the map, an address that is not a multiple of 4, a write to a
 read-only register, and any access with ``PPROT[0]`` clear (unprivileged).
@@ -658,8 +671,9 @@ Event counters
 ~~~~~~~~~~~~~~
 
 Every counter is 48 bits and wraps. Reading ``_LO`` copies bits 47:32 of the
-same counter into a holding register, and reading ``_HI`` returns the holding
-register, so a read of ``_LO`` followed by ``_HI`` is atomic. A lookup is
+same counter into the one holding register of the block, and reading ``_HI``
+of any counter returns the holding register, so a read of ``_LO`` followed by
+``_HI`` is atomic. A lookup is
 counted in the cycle of its response, a commit in its own cycle, and an
 update when it is dropped or written. A read sees the events of cycles up
 to two cycles before it, because the increments are registered before they

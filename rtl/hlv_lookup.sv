@@ -188,9 +188,11 @@ module hlv_lookup
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       lane_read_need[lane]  = '0;
       lane_write_need[lane] = '0;
-      if (lane_req_i[lane].valid) begin
+      if (lane_req_i[lane].valid && lane_req_i[lane].read) begin
         lane_read_need[lane] = read_mask(lane_req_i[lane].copy, bank_t'(lane_req_i[lane].bank),
                                          lane_req_i[lane].halves);
+      end
+      if (lane_req_i[lane].valid) begin
         lane_write_need[lane] = write_mask(bank_t'(lane_req_i[lane].bank), lane_req_i[lane].halves);
       end
     end

@@ -284,6 +284,7 @@ package hlv_pkg;
   typedef struct packed {
     logic valid;
     logic urgent;
+    logic read;
     logic copy;
     logic [MaxBankBits-1:0] bank;
     logic [1:0] halves;

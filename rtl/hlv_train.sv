@@ -103,6 +103,7 @@ module hlv_train
       lane_req_o[thread] = '0;
       lane_req_o[thread].valid = queue_request[thread];
       lane_req_o[thread].urgent = queue_urgent[thread];
+      lane_req_o[thread].read = 1'b1;
       lane_req_o[thread].copy = 1'(thread);
       lane_req_o[thread].bank = MaxBankBits'(queue_head[thread].set[BankBits-1:0]);
       lane_req_o[thread].halves = (mode_i.sharing == SharingShared) ? 2'b11 :
@@ -156,6 +157,7 @@ module hlv_train
     lane_req_o[WalkLane] = '0;
     lane_req_o[WalkLane].valid = walk_req_i.valid && !init_busy_i;
     lane_req_o[WalkLane].urgent = lane_req_o[WalkLane].valid && (walk_wait_q >= WalkWait);
+    lane_req_o[WalkLane].read = 1'b1;
     lane_req_o[WalkLane].copy = walk_req_i.set[0];
     lane_req_o[WalkLane].bank = MaxBankBits'(walk_req_i.set[BankBits-1:0]);
     lane_req_o[WalkLane].halves = 2'b11;

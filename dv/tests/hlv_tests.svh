@@ -1,0 +1,374 @@
+// Top-level tests
+
+function automatic void test_check(bit condition, string text);
+  if (!condition) begin
+    test_failures++;
+    $display("ERROR cycle %0d: %s", cycle, text);
+  end
+endfunction
+
+// Two programs of loads, one per thread, in separate address ranges
+task automatic standard_programs(int loads);
+  core.make_program(0, 64'h0000_0000_8000_1000, loads, 40, 20, 20);
+  core.make_program(1, 64'h0000_0004_2000_3000, loads, 40, 20, 20);
+endtask
+
+task automatic start_block(bit sharing);
+  wait_cycles(2);
+  set_mode(1, 0, 1, 0);
+  wait_sweep();
+  if (sharing) begin
+    set_mode(1, 0, 1, 1);
+    wait_sharing_effective(1);
+  end
+endtask
+
+// Registers: reset values, access types and errors
+task automatic register_checks();
+  bit [31:0] data;
+  bit error;
+  int bad_addresses[$] = '{'h018, 'h01C, 'h038, 'h040, 'h0FC, 'h198, 'h1FC, 'h298, 'h300, 'hFFC};
+  reg_read(KeyRegId, data);
+  test_check(data == reg_key(KeyIdValue), $sformatf("ID 0x%08h, header says 0x%08h", data,
+                                                    reg_key(KeyIdValue)));
+  reg_read(KeyRegCaps, data);
+  test_check(data == reg_key(KeyCapsReset), $sformatf("CAPS reset 0x%08h", data));
+  reg_read(KeyRegWalkMaskLo, data);
+  reg_read(KeyRegWalkMaskHi, data);
+  reg_read(KeyRegPendMaskLo, data);
+  reg_read(KeyRegPendMaskHi, data);
+  reg_read(KeyRegOcc0, data);
+  reg_read(KeyRegOcc1, data);
+  reg_read(KeyRegInval, data);
+  test_check(data == 0, "INVAL reads nonzero");
+  reg_read(KeyRegClear, data);
+  test_check(data == 0, "CLEAR reads nonzero");
+
+  // Byte strobes and the cap clamp
+  apb_write(reg_key(KeyRegCaps), 32'h0000_0703, error, 4'b0010);
+  reg_read(KeyRegCaps, data);
+  test_check(data == 32'h0000_0402, $sformatf("CAPS after a byte-1 write of 7: 0x%08h", data));
+  apb_write(reg_key(KeyRegCaps), 32'h0000_0006, error, 4'b0001);
+  reg_read(KeyRegCaps, data);
+  test_check(data == 32'h0000_0404, $sformatf("CAPS after a byte-0 write of 6: 0x%08h", data));
+  reg_write(KeyRegCaps, reg_key(KeyCapsReset));
+
+  // Errors: unmapped, misaligned, read-only, unprivileged
+  foreach (bad_addresses[i]) begin
+    apb_read(bad_addresses[i], data, error);
+    test_check(error, $sformatf("no PSLVERR on read of unmapped 0x%03h", bad_addresses[i]));
+    apb_write(bad_addresses[i], 32'hFFFF_FFFF, error);
+    test_check(error, $sformatf("no PSLVERR on write of unmapped 0x%03h", bad_addresses[i]));
+  end
+  apb_read(reg_key(KeyRegCtrl) + 1, data, error);
+  test_check(error, "no PSLVERR on misaligned read");
+  apb_write(reg_key(KeyRegCaps) + 2, 32'h0, error);
+  test_check(error, "no PSLVERR on misaligned write");
+  apb_write(reg_key(KeyRegId), 32'h0, error);
+  test_check(error, "no PSLVERR on write of ID");
+  apb_write(reg_key(KeyRegStatus), 32'h0, error);
+  test_check(error, "no PSLVERR on write of STATUS");
+  apb_write(reg_key(KeyRegOcc0), 32'h0, error);
+  test_check(error, "no PSLVERR on write of OCC0");
+  apb_write(hlv_regs_counter_offset(1, counter_key_index(CntLookups), 0), 32'h0, error);
+  test_check(error, "no PSLVERR on write of a counter");
+  apb_read(reg_key(KeyRegId), data, error, 3'b000);
+  test_check(error, "no PSLVERR on unprivileged read");
+  apb_write(reg_key(KeyRegCaps), 32'h0000_0101, error, 4'hF, 3'b010);
+  test_check(error, "no PSLVERR on unprivileged write");
+  reg_read(KeyRegCaps, data);
+  test_check(data == reg_key(KeyCapsReset), "unprivileged write changed CAPS");
+endtask
+
+task automatic test_smoke();
+  bit [31:0] data;
+  test_check(hlv_regs_num_keys() == int'(NumKeys), "register key table size differs");
+
+  // Lookups from the first ready cycle: off, then initializing once enabled
+  core.make_program(0, 64'h0000_0000_0040_0100, 4, 100, 0, 0);
+  core.thread_percent = '{100, 0};
+  core.lookup_percent = 50;
+  reg_read(KeyRegId, data);
+  reg_read(KeyRegCtrl, data);
+  test_check(data == reg_key(KeyCtrlReset), $sformatf("CTRL reset 0x%08h", data));
+  reg_read(KeyRegStatus, data);
+  test_check((data & reg_key(KeyStatusInitBusy)) != 0, "STATUS.INIT_BUSY clear during the sweep");
+  wait_cycles(20);
+  set_mode(1, 0, 1, 0);
+  wait_sweep();
+  reg_read(KeyRegStatus, data);
+  test_check(data == 0, $sformatf("STATUS 0x%08h after the sweep", data));
+  $display("[%0d] smoke: sweep done, training four constant loads", cycle);
+
+  // A few loads trained and predicted
+  core.lookup_percent = 30;
+  wait_cycles(1500);
+  $display("[%0d] smoke: %0d predictions seen", cycle, core.predicted_seen[0]);
+  test_check(core.predicted_seen[0] > 0, "no load was predicted after 1500 cycles of constant values");
+  register_checks();
+endtask
+
+task automatic run_random(bit sharing, int cycles, bit reset_midway);
+  standard_programs(24);
+  core.lookup_percent = 100;
+  core.wb_again_percent = 2;
+  core.flush_percent = 1;
+  core.domain_pool[0] = '{0, 3};
+  core.domain_pool[1] = '{1, 3};
+  core.domain_change_percent = 1;
+  start_block(sharing);
+  for (int part = 0; part < 4; part++) begin
+    wait_cycles(cycles / 4);
+    $display("[%0d] %s: part %0d of 4, lookups t0 %0d t1 %0d, predictions t0 %0d t1 %0d", cycle,
+             test_name, part + 1, core.lookups_sent[0], core.lookups_sent[1],
+             core.predicted_seen[0], core.predicted_seen[1]);
+    if (reset_midway && part == 1) begin
+      $display("[%0d] %s: reset under traffic", cycle, test_name);
+      reset_block(3);
+      start_block(sharing);
+    end
+  end
+endtask
+
+// Three same-thread lookups every cycle while the thread trains
+task automatic test_f3();
+  longint trained_start;
+  longint trained_end;
+  longint committed_start;
+  longint committed_end;
+  longint start_cycle;
+  core.make_program(0, 64'h0000_0000_9000_0000, 48, 60, 20, 10);
+  core.thread_percent = '{100, 0};
+  core.lookup_percent = 100;
+  core.flush_percent = 0;
+  core.wb_percent = 100;
+  core.commit_percent = 100;
+  start_block(0);
+  wait_cycles(300);
+  counter_read(0, CntTrained, trained_start);
+  counter_read(0, CntCommitted, committed_start);
+  start_cycle = cycle;
+  wait_cycles(3000);
+  counter_read(0, CntTrained, trained_end);
+  counter_read(0, CntCommitted, committed_end);
+  $display("[%0d] f3: thread 0 trained %0d updates and committed %0d loads in %0d cycles: %0.3f training writes per cycle, %0.3f commits per cycle",
+           cycle, trained_end - trained_start, committed_end - committed_start, cycle - start_cycle,
+           real'(trained_end - trained_start) / real'(cycle - start_cycle),
+           real'(committed_end - committed_start) / real'(cycle - start_cycle));
+endtask
+
+// Both threads look up one PC in one cycle in shared mode
+task automatic test_f4();
+  bit [63:0] pc;
+  bit [63:0] value[NumThreads];
+  pc = 64'h0000_0000_0070_0a24;
+  value[0] = 64'h0123_4567_89ab_cdef;
+  value[1] = 64'hfedc_ba98_7654_3210;
+  core.add_load(0, pc, PatternConstant, value[0], 0, 0);
+  core.add_load(1, pc, PatternConstant, value[1], 0, 0);
+  core.domain[0] = 5;
+  core.domain[1] = 5;
+  core.flush_percent = 0;
+  core.wb_percent = 100;
+  core.commit_percent = 100;
+  core.gap_percent = 0;
+  start_block(1);
+
+  // Each thread allocates its line alone, so the way order is known
+  core.lookup_percent = 30;
+  core.thread_percent = '{100, 0};
+  wait_cycles(60);
+  core.lookups_on = 0;
+  wait_cycles(WriteMax + 40);
+  core.lookups_on = 1;
+  core.thread_percent = '{0, 100};
+  wait_cycles(60);
+  core.lookups_on = 0;
+  wait_cycles(WriteMax + 40);
+  $display("[%0d] f4: both lines allocated, both threads now look up pc 0x%0h in every cycle", cycle, pc);
+
+  // Same PC, same cycle: port 0 thread 0, port 1 thread 1, port 2 alternating
+  for (int i = 0; i < 1500; i++) begin
+    for (int p = 0; p < NumLookupPorts; p++) begin
+      int t;
+      t = p < 2 ? p : i % 2;
+      if (core.inflight(t) >= 60) continue;
+      core.forced_lookup_valid[p] = 1;
+      core.forced_lookup[p] = '{valid: 1, thread: t[0], domain: 5, pc: pc,
+                                 rob_id: core.next_rob_id[t] + (p == 2 ? 1 : 0)};
+      core.forced_value[t] = value[t];
+    end
+    @(cycle_end);
+  end
+  core.lookups_on = 0;
+  $display("[%0d] f4: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0], core.predicted_seen[1]);
+  test_check(core.predicted_seen[0] > 0 && core.predicted_seen[1] > 0,
+             "f4: a thread was never predicted");
+  test_check(core.wrong_value_seen[0] == 0 && core.wrong_value_seen[1] == 0,
+             $sformatf("f4: predictions of the other thread's value: t0 %0d t1 %0d",
+                       core.wrong_value_seen[0], core.wrong_value_seen[1]));
+endtask
+
+// Reset with predicted loads in flight
+task automatic test_f9();
+  bit [31:0] data;
+  bit error;
+  tb_rob_entry_t victim;
+  bit found;
+  int thread;
+  core.make_program(0, 64'h0000_0000_8000_1000, 6, 100, 0, 0);
+  core.make_program(1, 64'h0000_0004_2000_3000, 6, 100, 0, 0);
+  core.lookup_percent = 60;
+  core.consume_percent = 100;
+  core.flush_percent = 0;
+  core.wb_percent = 10;
+  start_block(0);
+  wait_cycles(2500);
+  $display("[%0d] f9: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0], core.predicted_seen[1]);
+  test_check(core.predicted_seen[0] + core.predicted_seen[1] > 0, "f9: no prediction before the reset");
+
+  // Find a predicted load that has not written back
+  found = 0;
+  for (int t = 0; t < NumThreads && !found; t++)
+    foreach (core.rob[t][i])
+      if (!found && core.rob[t][i].predicted && core.rob[t][i].wb_count == 0) begin
+        victim = core.rob[t][i];
+        thread = t;
+        found = 1;
+      end
+  test_check(found, "f9: no predicted load in flight at the reset");
+  core.wb_percent = 0;
+  $display("[%0d] f9: reset with predicted loads in flight", cycle);
+  reset_block(4);
+
+  // First ready cycle: a lookup, a stale consumed writeback, a stale commit, an APB read
+  core.forced_lookup_valid[0] = 1;
+  core.forced_lookup[0] = '{valid: 1, thread: 0, domain: 0, pc: 64'h0000_0000_8000_1000,
+                             rob_id: core.next_rob_id[0]};
+  if (found) begin
+    core.forced_wb_valid[0] = 1;
+    core.forced_wb[0] = '{valid: 1, thread: thread[0], vpq_idx: victim.vpq_idx,
+                          rob_id: victim.rob_id, consumed: 1, value: ~victim.pred_value};
+    core.forced_commit_valid[0] = 1;
+    core.forced_commit[0] = '{valid: 1, thread: thread[0], vpq_idx: victim.vpq_idx,
+                              rob_id: victim.rob_id};
+  end
+  apb_read(reg_key(KeyRegId), data, error);
+  test_check(!error && data == reg_key(KeyIdValue), "f9: APB read in the first cycle after reset");
+  wait_cycles(2);
+  test_check(!found || model.cnt_lo[thread][CntDropProtocol] >= 2,
+             "f9: stale writeback and commit not counted as protocol errors by the model");
+
+  // Loads of before the reset write back and commit into an empty queue
+  core.wb_percent = 60;
+  wait_cycles(300);
+  $display("[%0d] f9: mispredict reports seen t0 %0d t1 %0d", cycle, core.mispredicts_seen[0],
+           core.mispredicts_seen[1]);
+  start_block(0);
+  wait_cycles(500);
+endtask
+
+// A one-load loop that commits every cycle, then a reallocation under a lookup
+task automatic test_f11();
+  longint drops;
+  longint trained;
+  longint committed;
+  bit [63:0] hot_pc;
+  hot_pc = 64'h0000_0000_0001_2344;
+  core.add_load(0, hot_pc, PatternConstant, 64'h5555_aaaa_0000_1111, 0, 0);
+  core.thread_percent = '{100, 0};
+  core.gap_percent = 0;
+  core.flush_percent = 0;
+  core.wb_percent = 100;
+  core.commit_percent = 100;
+  core.port_mask = 3'b001;
+  core.commit_width = 1;
+  core.lookup_percent = 100;
+  start_block(0);
+  wait_cycles(2000);
+  counter_read(0, CntDropQueueFull, drops);
+  counter_read(0, CntTrained, trained);
+  counter_read(0, CntCommitted, committed);
+  $display("[%0d] f11: hot load committed %0d, trained %0d, queue-full drops %0d, predicted %0d of %0d lookups",
+           cycle, committed, trained, drops, core.predicted_seen[0], core.lookups_sent[0]);
+  $display("[%0d] f11: hot load reasons: bank conflict %0d, tag miss %0d, low confidence %0d",
+           cycle, model.cnt_lo[0][CntRsnBase+5], model.cnt_lo[0][CntRsnBase+6],
+           model.cnt_lo[0][CntRsnBase+7]);
+  test_check(drops == 0, "f11: the hot load lost training updates to a full queue");
+  test_check(core.predicted_seen[0] > 0, "f11: the hot load was never predicted");
+  drain();
+  core.port_mask = '1;
+  core.commit_width = NumCommitPorts;
+
+  // Shared mode: thread 0 fills one set, thread 1 reallocates way 0 under thread 0's lookups
+  set_mode(1, 0, 1, 1);
+  wait_sharing_effective(1);
+  reg_write(KeyRegCaps, 32'h0000_0404);
+  core.loads[0].delete();
+  for (int i = 0; i < 4; i++)
+    core.add_load(0, 64'h0000_0000_0000_0300 + (64'(i + 1) << 20), PatternConstant,
+                  64'h1000 + i, 0, 0);
+  core.lookups_on = 1;
+  core.lookup_percent = 50;
+  wait_cycles(1200);
+  core.lookups_on = 0;
+  wait_cycles(WriteMax + 40);
+  $display("[%0d] f11: set of pc 0x%0h filled by thread 0, thread 1 reallocates", cycle,
+           core.loads[0][0].pc);
+  core.loads[1].delete();
+  core.add_load(1, 64'h0000_0000_0000_0300 + (64'h9 << 20), PatternConstant, 64'h7777, 0, 0);
+  core.thread_percent = '{0, 100};
+  core.lookups_on = 1;
+  core.lookup_percent = 100;
+  wait_cycles(1);
+  core.lookups_on = 0;
+
+  // Thread 0 looks up the first line in every cycle around the reallocation
+  core.loads[0] = '{core.loads[0][0]};
+  core.thread_percent = '{100, 0};
+  core.lookups_on = 1;
+  core.lookup_percent = 34;
+  wait_cycles(40);
+  core.lookups_on = 0;
+endtask
+
+task automatic test_flush_writeback_same_cycle();
+  standard_programs(16);
+  core.flush_percent = 6;
+  core.flush_in_wb_cycle = 1;
+  core.wb_percent = 80;
+  start_block(0);
+  wait_cycles(4000);
+  $display("[%0d] flush_writeback_same_cycle: %0d flushes", cycle, core.flushes_sent);
+endtask
+
+task automatic test_protocol_errors();
+  standard_programs(16);
+  core.bad_wb_percent = 4;
+  core.bad_commit_percent = 3;
+  core.early_commit_percent = 3;
+  core.consume_unpredicted_percent = 3;
+  core.wb_again_percent = 5;
+  start_block(0);
+  wait_cycles(4000);
+  $display("[%0d] protocol_errors: protocol errors t0 %0d t1 %0d", cycle,
+           model.cnt_lo[0][CntDropProtocol], model.cnt_lo[1][CntDropProtocol]);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "random_partitioned": run_random(0, 8000, 1);
+    "random_shared": run_random(1, 8000, 1);
+    "f3_same_thread_three_lookups": test_f3();
+    "f4_same_pc_both_threads_shared": test_f4();
+    "f9_reset_in_flight": test_f9();
+    "f11_hot_line": test_f11();
+    "flush_writeback_same_cycle": test_flush_writeback_same_cycle();
+    "protocol_errors": test_protocol_errors();
+    default: begin
+      test_check(0, $sformatf("unknown test %s", name));
+      finish_test();
+    end
+  endcase
+endtask
