@@ -406,10 +406,16 @@ Issue
 Each thread issues at most one update per cycle, oldest first. An update of a
 domain that is in the active or pending invalidation mask when it is the
 oldest is dropped without issue and counted as ``DROP_SUPPRESSED``. An update
-needs the read port of its thread for the halves of its bank that its sharing
-mode allows (one half in partitioned mode, both in shared mode) and the
-write ports of those halves three cycles later. Only one training or walk
-operation is issued per half-bank per cycle.
+needs the read port of its thread for its halves of its bank and the write
+ports of those halves three cycles later. Its halves are its thread's half in
+partitioned mode. In shared mode they are the half of the matched way for an
+update whose lookup matched a line, and both halves otherwise. Only one
+training or walk operation is issued per half-bank per cycle.
+
+An update shares the reads of a lookup group of its thread that wins its
+read ports in the same cycle when the two have the same set, tag, domain and
+halves. It then needs only the write ports. A lookup and an update of one
+load in the same cycle therefore never conflict.
 
 An update with the same set, tag, domain and sharing mode as the previous
 update of its thread, issued in the cycle before, takes the line from that
@@ -423,8 +429,9 @@ updates. Priorities for a read port
 of thread *T*, highest first:
 
 #. an urgent walk operation that uses thread *T*'s port,
-#. an urgent update of thread *T*,
+#. an urgent update of thread *T* that cannot share a lookup's reads,
 #. lookups of thread *T*, lower port first,
+#. an update of thread *T* that shares a winning lookup's reads,
 #. a non-urgent update of thread *T*,
 #. a non-urgent walk operation that uses thread *T*'s port.
 

@@ -24,6 +24,7 @@ module hlv_lookup
     output hlv_vpq_result_t [NumLookupPorts-1:0] vpq_result_o,
     input hlv_lane_req_t [NumLanes-1:0] lane_req_i,
     output logic [NumLanes-1:0] lane_grant_o,
+    output logic [NumLanes-1:0] lane_ride_o,
     input hlv_lane_value_read_t [NumLanes-1:0] lane_value_read_i,
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0] meta_rd_en_o,
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row_o,
@@ -283,6 +284,7 @@ module hlv_lookup
   end
 
   assign lane_grant_o = lane_grant;
+  assign lane_ride_o  = '0;
 
   // Drive the meta read ports from their winners
   always_comb begin

@@ -289,6 +289,8 @@ package hlv_pkg;
     logic [MaxBankBits-1:0] bank;
     logic [1:0] halves;
     logic [MaxRowBits-1:0] row;
+    logic [TagBits-1:0] tag;
+    logic [DomainBits-1:0] domain;
   } hlv_lane_req_t;
 
   // Value read of a training lane in S1, on the port granted in S0

@@ -92,6 +92,7 @@ module hlv_top
   // Training lanes and the arbiter
   hlv_lane_req_t        [NumLanes-1:0] lane_req;
   logic                 [NumLanes-1:0] lane_grant;
+  logic                 [NumLanes-1:0] lane_ride;
   hlv_lane_value_read_t [NumLanes-1:0] lane_value_read;
 
   // Table read ports
@@ -206,6 +207,7 @@ module hlv_top
     .vpq_result_o     (vpq_result),
     .lane_req_i       (lane_req),
     .lane_grant_o     (lane_grant),
+    .lane_ride_o      (lane_ride),
     .lane_value_read_i(lane_value_read),
     .meta_rd_en_o     (meta_rd_en),
     .meta_rd_row_o    (meta_rd_row),
@@ -284,6 +286,7 @@ module hlv_top
     .push_i           (train_push),
     .lane_req_o       (lane_req),
     .lane_grant_i     (lane_grant),
+    .lane_ride_i      (lane_ride),
     .lane_value_read_o(lane_value_read),
     .meta_rd_data_i   (meta_rd_data),
     .value_rd_data_i  (value_rd_data),

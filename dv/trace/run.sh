@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Trace-driven measurement of the throughput, drop and isolation targets
+set -uo pipefail
+
+root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
+cd "$root" || exit 1
+build=${BUILD_DIR:-$root/build/trace}
+cases=dv/tests/cases
+traces=(interp list_walk stencil strings table_lookup stream)
+passed=0
+failed=0
+
+# Build the testbench
+echo "building tb_trace in $build"
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps -Irtl \
+  --top-module tb_trace -Mdir "$build/obj" -f rtl/hlv.f \
+  -CFLAGS "-I$root/sw" dv/trace/tb_trace_regs_pkg.sv dv/trace/tb_trace.sv dv/trace/tb_trace_regs.c \
+  >"$build/build.log" 2>&1; then
+  tail -n 20 "$build/build.log"
+  echo "FIGURE build unmeasured ==0 MISS"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Run one configuration and count its figures
+run() {
+  local name=$1
+  shift
+  local log=$build/$name.log
+  echo "running $name"
+  "$build/obj/Vtb_trace" +label="$name" "$@" >"$log" 2>&1
+  local status=$?
+  grep -v -E '^  [A-Z_]+ +[0-9]+ +[0-9]+$|^FIGURE ' "$log" | sed 's/^/  /'
+  local figures
+  figures=$(grep '^FIGURE ' "$log")
+  if [[ $status -ne 0 || -z $figures ]]; then
+    echo "FIGURE $name unmeasured - MISS"
+    failed=$((failed + 1))
+    return
+  fi
+  echo "$figures"
+  passed=$((passed + $(grep -c ' PASS$' <<<"$figures")))
+  failed=$((failed + $(grep -c -v ' PASS$' <<<"$figures")))
+}
+
+# Throughput with both threads on repeating traces
+for mode in partitioned shared; do
+  run "throughput.$mode" +run=throughput +mode=$mode \
+    +trace0=$cases/interp.trace +trace1=$cases/table_lookup.trace
+done
+
+# Training drops, thread 1 on the next trace in the list
+for mode in partitioned shared; do
+  for index in "${!traces[@]}"; do
+    first=${traces[$index]}
+    second=${traces[$(((index + 1) % ${#traces[@]}))]}
+    run "drop.$first.$mode" +run=drop +mode=$mode \
+      +trace0=$cases/$first.trace +trace1=$cases/$second.trace
+  done
+done
+
+# Isolation of thread 0 from the stream on thread 1
+for mode in partitioned shared; do
+  for name in "${traces[@]}"; do
+    [[ $name == stream ]] && continue
+    run "isolation.$name.$mode" +run=isolation +mode=$mode \
+      +trace0=$cases/$name.trace +trace1=$cases/stream.trace
+  done
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
