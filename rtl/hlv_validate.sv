@@ -3,23 +3,23 @@
 module hlv_validate
   import hlv_pkg::*;
 #(
-  /* verilator lint_off UNUSEDPARAM */
-  // Cfg is kept so that every unit takes the same configuration parameter
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  /* verilator lint_on UNUSEDPARAM */
-  parameter type wb_req_t = hlv_wb_req_t,
-  parameter type mispredict_t = hlv_mispredict_t,
-  parameter type flush_req_t = hlv_flush_req_t
+    /* verilator lint_off UNUSEDPARAM */
+    // Cfg is kept so that every unit takes the same configuration parameter
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type wb_req_t = hlv_wb_req_t,
+    parameter type mispredict_t = hlv_mispredict_t,
+    parameter type flush_req_t = hlv_flush_req_t
 ) (
-  input  logic                                                   clk_i,
-  input  logic                                                   rst_ni,
-  input  wb_req_t             [NumWbPorts-1:0]                   wb_req_i,
-  input  flush_req_t          [NumThreads-1:0]                   flush_req_i,
-  output logic                [NumWbPorts-1:0][VpqIdxBits-1:0]   view_idx_o,
-  input  hlv_vpq_view_t       [NumWbPorts-1:0]                   view_i,
-  output hlv_vpq_wb_t         [NumWbPorts-1:0]                   wb_o,
-  output mispredict_t         [NumThreads-1:0]                   mispredict_o,
-  output hlv_wb_error_event_t [NumWbPorts-1:0]                   wb_error_event_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  wb_req_t             [NumWbPorts-1:0]                 wb_req_i,
+    input  flush_req_t          [NumThreads-1:0]                 flush_req_i,
+    output logic                [NumWbPorts-1:0][VpqIdxBits-1:0] view_idx_o,
+    input  hlv_vpq_view_t       [NumWbPorts-1:0]                 view_i,
+    output hlv_vpq_wb_t         [NumWbPorts-1:0]                 wb_o,
+    output mispredict_t         [NumThreads-1:0]                 mispredict_o,
+    output hlv_wb_error_event_t [NumWbPorts-1:0]                 wb_error_event_o
 );
 
   // Check every writeback against its entry
@@ -34,8 +34,8 @@ module hlv_validate
       thread = wb_req_i[port].thread;
       view_idx_o[port] = wb_req_i[port].vpq_idx;
 
-      live = wb_req_i[port].valid && !(flush_req_i[thread].valid &&
-          hlv_rob_squashed(wb_req_i[port].rob_id, flush_req_i[thread].rob_id));
+      live = wb_req_i[port].valid && !(flush_req_i[thread].valid && hlv_rob_squashed(
+                                       wb_req_i[port].rob_id, flush_req_i[thread].rob_id));
       pass = view_i[port].valid && view_i[port].thread == thread &&
           view_i[port].rob_id == wb_req_i[port].rob_id;
       same_value = view_i[port].value == wb_req_i[port].value;
@@ -114,14 +114,17 @@ module hlv_validate
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select[thread]));
 
     ReportFollowsCandidate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !mispredict_o[thread].valid || $past(|thread_candidate[thread]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !mispredict_o[thread].valid || $past(
+        |thread_candidate[thread]
+    ));
 
     for (genvar port = 0; port < NumWbPorts; port++) begin : g_port
       ReportIsOldest :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(mispredict_o[thread].valid && $past(thread_candidate[thread][port]) &&
-            hlv_rob_older($past(wb_req_i[port].rob_id), mispredict_o[thread].rob_id)));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(mispredict_o[thread].valid && $past(
+          thread_candidate[thread][port]
+      ) && hlv_rob_older(
+          $past(wb_req_i[port].rob_id), mispredict_o[thread].rob_id
+      )));
     end
   end
 `endif

@@ -3,23 +3,23 @@
 module hlv_vpq
   import hlv_pkg::*;
 #(
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  parameter type commit_req_t = hlv_commit_req_t,
-  parameter type flush_req_t = hlv_flush_req_t
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    parameter type commit_req_t = hlv_commit_req_t,
+    parameter type flush_req_t = hlv_flush_req_t
 ) (
-  input  logic                                                 clk_i,
-  input  logic                                                 rst_ni,
-  input  hlv_vpq_alloc_t    [NumLookupPorts-1:0]                alloc_i,
-  output logic              [NumLookupPorts-1:0]                grant_o,
-  output logic              [NumLookupPorts-1:0][VpqIdxBits-1:0] idx_o,
-  input  hlv_vpq_result_t   [NumLookupPorts-1:0]                result_i,
-  input  flush_req_t        [    NumThreads-1:0]                flush_req_i,
-  input  logic              [    NumWbPorts-1:0][VpqIdxBits-1:0] view_idx_i,
-  output hlv_vpq_view_t     [    NumWbPorts-1:0]                view_o,
-  input  hlv_vpq_wb_t       [    NumWbPorts-1:0]                wb_i,
-  input  commit_req_t       [NumCommitPorts-1:0]                commit_req_i,
-  output hlv_train_push_t   [NumCommitPorts-1:0]                train_push_o,
-  output hlv_commit_event_t [NumCommitPorts-1:0]                commit_event_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  hlv_vpq_alloc_t    [NumLookupPorts-1:0]                 alloc_i,
+    output logic              [NumLookupPorts-1:0]                 grant_o,
+    output logic              [NumLookupPorts-1:0][VpqIdxBits-1:0] idx_o,
+    input  hlv_vpq_result_t   [NumLookupPorts-1:0]                 result_i,
+    input  flush_req_t        [    NumThreads-1:0]                 flush_req_i,
+    input  logic              [    NumWbPorts-1:0][VpqIdxBits-1:0] view_idx_i,
+    output hlv_vpq_view_t     [    NumWbPorts-1:0]                 view_o,
+    input  hlv_vpq_wb_t       [    NumWbPorts-1:0]                 wb_i,
+    input  commit_req_t       [NumCommitPorts-1:0]                 commit_req_i,
+    output hlv_train_push_t   [NumCommitPorts-1:0]                 train_push_o,
+    output hlv_commit_event_t [NumCommitPorts-1:0]                 commit_event_o
 );
 
   localparam int unsigned ThreadEntries = Cfg.VpqPerThread;
@@ -57,9 +57,12 @@ module hlv_vpq
     return 32'(idx) < NumEntries;
   endfunction
 
+  // The upper bits of an index are checked by idx_in_range in smaller configurations
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [EntryBits-1:0] idx_entry(logic [VpqIdxBits-1:0] idx);
     return idx[EntryBits-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic entry_thread(int unsigned entry);
     return entry >= ThreadEntries;
@@ -117,7 +120,7 @@ module hlv_vpq
   end
 
   // Pick three free entries per thread: lowest, highest, second lowest
-  logic [NumThreads-1:0][NumLookupPorts-1:0] available;
+  logic  [NumThreads-1:0][NumLookupPorts-1:0] available;
   pick_t [NumThreads-1:0][NumLookupPorts-1:0] pick;
 
   always_comb begin
@@ -152,15 +155,15 @@ module hlv_vpq
         rank += rank_t'(alloc_i[lower].valid && alloc_i[lower].thread == thread);
       end
       grant_o[port] = alloc_i[port].valid && available[thread][rank];
-      idx_o[port] = '0;
+      idx_o[port]   = '0;
       if (grant_o[port]) begin
         idx_o[port] = VpqIdxBits'(pick[thread][rank]) +
             (thread ? VpqIdxBits'(ThreadEntries) : VpqIdxBits'(0));
       end
       // Drop an admission that a same-cycle flush squashes, so that a lookup killed late in
       // C0 cannot leave an entry that nothing ever frees.
-      alloc_write[port] = grant_o[port] && !(flush_req_i[thread].valid &&
-          hlv_rob_squashed(alloc_i[port].rob_id, flush_req_i[thread].rob_id));
+      alloc_write[port] = grant_o[port] && !(flush_req_i[thread].valid && hlv_rob_squashed(
+                                             alloc_i[port].rob_id, flush_req_i[thread].rob_id));
     end
   end
 
@@ -346,19 +349,39 @@ module hlv_vpq
 
     FreeOnce :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(flush_free[entry] && commit_free[entry]) && $onehot0(commit_free_column));
+        !(flush_free[entry] && commit_free[entry]) && $onehot0(
+        commit_free_column
+    ));
 
     EntryThreadInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(valid_q[entry] && request_q[entry].thread != Thread));
 
     // An entry that neither a commit nor its own thread's flush frees keeps its request
+    logic kept;
+    logic kept_q;
+    vpq_request_t request_past_q;
+    assign kept = valid_q[entry] && !commit_free[entry] &&
+        !(flush_req_i[Thread].valid &&
+          hlv_rob_squashed(
+        request_q[entry].rob_id, flush_req_i[Thread].rob_id
+    ));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        kept_q <= 1'b0;
+      end else begin
+        kept_q <= kept;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      request_past_q <= request_q[entry];
+    end
+
     FlushOwnThreadOnly :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !$past(
-        valid_q[entry] && !commit_free[entry] && !(flush_req_i[Thread].valid &&
-            hlv_rob_squashed(request_q[entry].rob_id, flush_req_i[Thread].rob_id))
-    ) || (valid_q[entry] && request_q[entry] == $past(request_q[entry])));
+        !kept_q || (valid_q[entry] && request_q[entry] == request_past_q));
   end
 
   for (genvar port = 0; port < NumLookupPorts; port++) begin : g_grant_assert
