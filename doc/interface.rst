@@ -543,8 +543,11 @@ under their old mode.
    * - ``PROFILE``
      - Counters keep their values, clamped when read.
    * - ``SHARING`` to partitioned
-     - Applies at once. A walk that invalidates every line outside its
-       owner's ways is started, or queued behind the running walk.
+     - Applies at once. If the effective mode was shared, a walk that
+       invalidates every line outside its owner's ways is started, or queued
+       behind the running walk. If the effective mode was already
+       partitioned (a return to shared was pending), the write only cancels
+       the pending return and starts no walk.
    * - ``SHARING`` to shared
      - Applies when no partition walk is running or pending. Until then
        ``STATUS.SHARING_PENDING`` reads 1. This keeps a thread from holding
