@@ -418,8 +418,9 @@ halves. It then needs only the write ports. A lookup and an update of one
 load in the same cycle therefore never conflict.
 
 An update with the same set, tag, domain and sharing mode as the previous
-update of its thread, issued in the cycle before, takes the line from that
-update and needs no read port, only the write ports. A load that commits
+update of its thread, issued in the cycle before, and with halves among the
+halves that update read, takes the line from that update and needs no read
+port, only the write ports. A load that commits
 every cycle therefore trains every cycle while its lookups keep the read
 port.
 

@@ -47,7 +47,7 @@ while read -r test seed cycles; do
     echo "FAIL $test $seed ($log)"
     grep -m 3 -E "ERROR|RESULT|%Error" "$log"
   fi
-done < "$list"
+done < <(cat "$list" "$root/dv/tests/tests_extra.list")
 
 [ "$waived" -gt 0 ] && echo "$waived known issues failed, not counted"
 echo "$passed passed, $failed failed"

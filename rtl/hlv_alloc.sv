@@ -91,7 +91,7 @@ module hlv_alloc
     end
   end
 
-  // Apply the touches of both lanes; touches of one set have disjoint allowed masks
+  // Apply the touches of both lanes, thread 0 first
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       touch_set[thread] = nru_touch_i[thread].set[SetBits-1:0];
@@ -150,10 +150,12 @@ module hlv_alloc
         candidates[thread][victim_rsp_o[thread].way]);
   end
 
+  // Two updates of one set in one cycle are shared-mode hits in different halves
   a_touches_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       nru_touch_i[0].valid && nru_touch_i[1].valid && same_set |->
-      (nru_touch_i[0].allowed & nru_touch_i[1].allowed) == '0);
+      ((nru_touch_i[0].allowed & nru_touch_i[1].allowed) == '0) ||
+      (nru_touch_i[0].way[1] != nru_touch_i[1].way[1]));
 `endif
 
 endmodule

@@ -18,6 +18,10 @@ module hlv_train
     input hlv_train_push_t [NumCommitPorts-1:0] push_i,
     output hlv_lane_req_t [NumLanes-1:0] lane_req_o,
     input logic [NumLanes-1:0] lane_grant_i,
+    // The walk lane never shares a lookup's reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NumLanes-1:0] lane_ride_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output hlv_lane_value_read_t [NumLanes-1:0] lane_value_read_o,
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
@@ -49,6 +53,7 @@ module hlv_train
   logic                   [  NumThreads-1:0]                 drop_suppressed;
   logic                   [  NumThreads-1:0][           1:0] drop_full;
   hlv_train_op_t          [  NumThreads-1:0]                 lane_op;
+  logic                   [  NumThreads-1:0]                 lane_follow;
   logic                   [    NumLanes-1:0]                 issue;
 
   // Forwarding between the lanes
@@ -98,17 +103,19 @@ module hlv_train
       lane_op[thread].cap = mode_i.cap[thread];
     end
 
-    // Request the read ports of the head
+    // Request the ports of the head; a follower of the previous update needs no read
     always_comb begin
       lane_req_o[thread] = '0;
       lane_req_o[thread].valid = queue_request[thread];
       lane_req_o[thread].urgent = queue_urgent[thread];
-      lane_req_o[thread].read = 1'b1;
+      lane_req_o[thread].read = !lane_follow[thread];
       lane_req_o[thread].copy = 1'(thread);
       lane_req_o[thread].bank = MaxBankBits'(queue_head[thread].set[BankBits-1:0]);
-      lane_req_o[thread].halves = (mode_i.sharing == SharingShared) ? 2'b11 :
-                                  ((thread != 0) ? 2'b10 : 2'b01);
+      lane_req_o[thread].halves = hlv_train_halves(mode_i.sharing, queue_head[thread].hit,
+                                                   queue_head[thread].way[1], 1'(thread));
       lane_req_o[thread].row = MaxRowBits'(queue_head[thread].set[SetBits-1:BankBits]);
+      lane_req_o[thread].tag = queue_head[thread].tag;
+      lane_req_o[thread].domain = queue_head[thread].domain;
     end
 
     assign issue[thread] = queue_request[thread] && lane_grant_i[thread];
@@ -121,6 +128,8 @@ module hlv_train
         .rst_ni           (rst_ni),
         .issue_i          (issue[thread]),
         .op_i             (lane_op[thread]),
+        .ride_i           (lane_ride_i[thread]),
+        .follow_o         (lane_follow[thread]),
         .suppress_i       (suppress_i),
         .meta_rd_data_i   (meta_rd_data_i[thread]),
         .value_rd_data_i  (value_rd_data_i[thread]),
@@ -279,10 +288,27 @@ module hlv_train
         table_write_o[half_bank].value_en |-> table_write_o[half_bank].meta_en != '0);
   end
 
+  logic [NumThreads-1:0] unread_issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unread_issue_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        unread_issue_q[thread] <= issue[thread] && !lane_req_o[thread].read;
+      end
+    end
+  end
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
     a_one_suppressed_event :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(drop_suppressed[thread] && lane_cancel[thread]));
+
+    // An update issued without a read never reads values
+    a_unread_no_value_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unread_issue_q[thread] |-> !lane_value_read_o[thread].valid);
   end
 `endif
 

@@ -12,6 +12,8 @@ module hlv_train_lane
     input  logic                                                          rst_ni,
     input  logic                                                          issue_i,
     input  hlv_train_op_t                                                 op_i,
+    input  logic                                                          ride_i,
+    output logic                                                          follow_o,
     input  logic                   [  NumDomains-1:0]                     suppress_i,
     input  hlv_meta_t              [NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_rd_data_i,
     input  hlv_values_t            [NumHalfBanks-1:0]                     value_rd_data_i,
@@ -48,11 +50,12 @@ module hlv_train_lane
   localparam int unsigned CounterSelBits = HistBits - CounterRowBits;
   localparam logic [MaxSetBits-1:0] SetMask = MaxSetBits'((1 << SetBits) - 1);
   localparam logic [NumWays-1:0] OwnWays = (Thread != 0) ? 4'b1100 : 4'b0011;
-  localparam logic [1:0] OwnHalf = (Thread != 0) ? 2'b10 : 2'b01;
 
   // S1: identity forwarding and decision
 
   logic                         s1_valid_q;
+  logic                         s1_follow_q;
+  logic                         s1_ride_q;
   hlv_train_op_t                s1_op_q;
   logic          [BankBits-1:0] s1_bank;
   logic          [ RowBits-1:0] s1_row;
@@ -70,13 +73,28 @@ module hlv_train_lane
   logic                         s1_allocate;
   logic                         s1_keep;
   logic          [         1:0] s1_way;
+  logic                         s1_line;
+  logic          [         1:0] s1_line_way;
+
+  // Follow an update of the same line issued in the previous cycle that read our halves.
+  // The compare uses registered fields only, because it feeds the arbiter.
+  assign follow_o = s1_valid_q && (op_i.entry.set == s1_op_q.entry.set) &&
+      (op_i.entry.tag == s1_op_q.entry.tag) && (op_i.entry.domain == s1_op_q.entry.domain) &&
+      (op_i.sharing == s1_op_q.sharing) &&
+      ((hlv_train_halves(
+      op_i.sharing, op_i.entry.hit, op_i.entry.way[1], 1'(Thread)
+  ) & ~s1_halves) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_follow_q <= 1'b0;
+      s1_ride_q <= 1'b0;
       s1_op_q <= '0;
     end else begin
-      s1_valid_q <= issue_i;
+      s1_valid_q  <= issue_i;
+      s1_follow_q <= issue_i && follow_o;
+      s1_ride_q   <= issue_i && ride_i;
       if (issue_i) begin
         s1_op_q <= op_i;
       end
@@ -87,12 +105,18 @@ module hlv_train_lane
   assign s1_bank = s1_op_q.entry.set[BankBits-1:0];
   assign s1_row = s1_op_q.entry.set[SetBits-1:BankBits];
   assign s1_shared = (s1_op_q.sharing == SharingShared);
-  assign s1_halves = s1_shared ? 2'b11 : OwnHalf;
+  assign s1_halves = hlv_train_halves(
+      s1_op_q.sharing, s1_op_q.entry.hit, s1_op_q.entry.way[1], 1'(Thread)
+  );
   assign s1_allowed = s1_shared ? 4'b1111 : OwnWays;
+
+  // A follower has no read and starts from the set as its predecessor saw it
+  hlv_meta_t [NumWays-1:0] s2_word_q;
 
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
-      s1_array[way] = meta_rd_data_i[{s1_bank, 1'(way/WaysPerHalf)}][way%WaysPerHalf];
+      s1_array[way] = s1_follow_q ? s2_word_q[way] :
+          meta_rd_data_i[{s1_bank, 1'(way/WaysPerHalf)}][way%WaysPerHalf];
     end
   end
 
@@ -137,6 +161,10 @@ module hlv_train_lane
       s1_way = victim_rsp_i.way;
     end
     s1_keep = s1_found || s1_allocate;
+
+    // Carry the line of the tag even when the update does not write it
+    s1_line = s1_found || (s1_valid_q && (s1_search != '0));
+    s1_line_way = s1_found ? s1_way : hlv_first_way(s1_search);
   end
 
   assign stale_o   = s1_valid_q && s1_op_q.entry.hit && !s1_named_ok;
@@ -165,45 +193,49 @@ module hlv_train_lane
     nru_touch_o.allowed = s1_allowed;
   end
 
-  // Read the values of an existing line
+  // Read the values of the line of the tag, unless the predecessor or a lookup supplies them
   always_comb begin
     value_read_o = '0;
-    value_read_o.valid = s1_found;
-    value_read_o.half = s1_way[1];
-    value_read_o.row = (MaxRowBits + 1)'({s1_row, s1_way[0]});
+    value_read_o.valid = s1_line && !s1_follow_q && !s1_ride_q;
+    value_read_o.half = s1_line_way[1];
+    value_read_o.row = (MaxRowBits + 1)'({s1_row, s1_line_way[0]});
   end
 
   // S2: line forwarding, update rule, counter read
 
-  logic                          s2_valid_q;
-  logic                          s2_allocate_q;
-  logic         [           1:0] s2_way_q;
-  logic         [   GenBits-1:0] s2_gen_q;
-  hlv_meta_t    [   NumWays-1:0] s2_word_q;
-  logic         [MaxSetBits-1:0] s2_set_q;
-  logic         [DomainBits-1:0] s2_domain_q;
-  logic         [   TagBits-1:0] s2_tag_q;
-  logic         [ ValueBits-1:0] s2_value_q;
-  logic                          s2_last_value_q;
-  hlv_profile_e                  s2_profile_q;
-  hlv_sharing_e                  s2_sharing_q;
+  logic                                    s2_valid_q;
+  logic                                    s2_busy_q;
+  logic                                    s2_follow_q;
+  logic                                    s2_allocate_q;
+  logic                   [           1:0] s2_way_q;
+  logic                   [   GenBits-1:0] s2_gen_q;
+  logic                   [MaxSetBits-1:0] s2_set_q;
+  logic                   [DomainBits-1:0] s2_domain_q;
+  logic                   [   TagBits-1:0] s2_tag_q;
+  logic                   [ ValueBits-1:0] s2_value_q;
+  logic                                    s2_last_value_q;
+  hlv_profile_e                            s2_profile_q;
+  hlv_sharing_e                            s2_sharing_q;
 
-  logic                          s2_cancel;
-  logic                          s2_write;
-  logic         [  BankBits-1:0] s2_bank;
-  logic         [   NumWays-1:0] s2_way_mask;
-  hlv_meta_t    [   NumWays-1:0] s2_word;
-  hlv_meta_t                     s2_old_meta;
-  hlv_values_t                   s2_old_values;
-  hlv_meta_t                     s2_new_meta;
-  hlv_values_t                   s2_new_values;
-  logic         [  NumSlots-1:0] s2_compared;
-  logic         [  NumSlots-1:0] s2_matched;
-  logic         [  NumSlots-1:0] s2_count_en;
+  logic                                    s2_cancel;
+  logic                                    s2_write;
+  logic                   [  BankBits-1:0] s2_bank;
+  logic                   [   NumWays-1:0] s2_way_mask;
+  hlv_meta_t              [   NumWays-1:0] s2_word;
+  hlv_meta_t                               s2_old_meta;
+  hlv_values_t                             s2_old_values;
+  hlv_meta_t                               s2_new_meta;
+  hlv_values_t                             s2_new_values;
+  logic                   [  NumSlots-1:0] s2_compared;
+  logic                   [  NumSlots-1:0] s2_matched;
+  logic                   [  NumSlots-1:0] s2_count_en;
+  hlv_train_value_write_t                  s3_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_busy_q <= 1'b0;
+      s2_follow_q <= 1'b0;
       s2_allocate_q <= 1'b0;
       s2_way_q <= '0;
       s2_gen_q <= '0;
@@ -216,10 +248,12 @@ module hlv_train_lane
       s2_profile_q <= ProfileFourBit;
       s2_sharing_q <= SharingPartitioned;
     end else begin
-      s2_valid_q <= s1_keep;
-      if (s1_keep) begin
+      s2_valid_q  <= s1_keep;
+      s2_busy_q   <= s1_valid_q;
+      s2_follow_q <= s1_follow_q;
+      if (s1_valid_q) begin
         s2_allocate_q <= s1_allocate;
-        s2_way_q <= s1_way;
+        s2_way_q <= s1_keep ? s1_way : s1_line_way;
         s2_gen_q <= s1_id[s1_way].gen + GenBits'(s1_allocate);
         s2_word_q <= s1_word;
         s2_set_q <= s1_op_q.entry.set;
@@ -260,7 +294,7 @@ module hlv_train_lane
       s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), landing_meta_i);
     end
     s2_old_meta = s2_word[s2_way_q];
-    s2_old_values = value_rd_data_i[{s2_bank, s2_way_q[1]}];
+    s2_old_values = s2_follow_q ? s3_value_q.values : value_rd_data_i[{s2_bank, s2_way_q[1]}];
     s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landed_value_i);
     s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landing_value_i);
   end
@@ -292,10 +326,10 @@ module hlv_train_lane
   // S3: table write, counter update
 
   hlv_train_meta_write_t                                       s3_meta_q;
-  hlv_train_value_write_t                                      s3_value_q;
   logic                                                        s3_allocate_q;
   logic                                                        s3_written_q;
   logic                   [NumThreads-1:0]                     s3_sub_q;
+  logic                                                        s3_busy_q;
   logic                   [  NumSlots-1:0]                     s3_count_en_q;
   logic                   [  NumSlots-1:0]                     s3_count_up_q;
   logic                   [  NumSlots-1:0][CounterRowBits-1:0] s3_count_row_q;
@@ -316,6 +350,7 @@ module hlv_train_lane
       s3_allocate_q <= 1'b0;
       s3_written_q <= 1'b0;
       s3_sub_q <= '0;
+      s3_busy_q <= 1'b0;
       s3_count_en_q <= '0;
       s3_count_up_q <= '0;
       s3_count_row_q <= '0;
@@ -328,9 +363,10 @@ module hlv_train_lane
       s3_value_q.en <= s2_write;
       s3_value_q.set <= s2_set_q;
       s3_value_q.way <= s2_way_q;
-      s3_value_q.values <= s2_new_values;
+      s3_value_q.values <= s2_write ? s2_new_values : s2_old_values;
       s3_allocate_q <= s2_write && s2_allocate_q;
       s3_written_q <= s2_write;
+      s3_busy_q <= s2_busy_q;
       s3_sub_q <= '0;
       if (s2_write && s2_allocate_q && s2_old_meta.valid) begin
         s3_sub_q[s2_old_meta.owner] <= 1'b1;
@@ -394,8 +430,19 @@ module hlv_train_lane
   logic [NumWays-1:0][NumWays-1:0] s2_duplicate;
   hlv_meta_t [NumWays-1:0] s2_after;
   logic [NumWays-1:0] s2_allowed;
+  logic [NumWays-1:0] s2_read;
+  logic [1:0] s2_halves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_halves_q <= '0;
+    end else if (s1_valid_q) begin
+      s2_halves_q <= s1_halves;
+    end
+  end
 
   assign s2_allowed = (s2_sharing_q == SharingShared) ? 4'b1111 : OwnWays;
+  assign s2_read = {{WaysPerHalf{s2_halves_q[1]}}, {WaysPerHalf{s2_halves_q[0]}}};
 
   // Set contents after this write
   always_comb begin
@@ -405,7 +452,7 @@ module hlv_train_lane
     for (int first = 0; first < NumWays; first++) begin
       for (int second = 0; second < NumWays; second++) begin
         s2_duplicate[first][second] = (first < second) && s2_allowed[first] &&
-            s2_allowed[second] && s2_after[first].valid && s2_after[second].valid &&
+            s2_allowed[second] && s2_read[first] && s2_read[second] && s2_after[first].valid && s2_after[second].valid &&
             (s2_after[first].owner == s2_after[second].owner) &&
             (s2_after[first].domain == s2_after[second].domain) &&
             (s2_after[first].tag == s2_after[second].tag);
@@ -438,6 +485,20 @@ module hlv_train_lane
   a_victim_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_allocate |-> s1_allowed[victim_rsp_i.way]);
+
+  // A follower takes the set from an update of the same line one stage ahead
+  a_follower_has_predecessor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_follow_q |-> s2_busy_q && s2_set_q == s1_op_q.entry.set &&
+      s2_tag_q == s1_op_q.entry.tag && s2_domain_q == s1_op_q.entry.domain &&
+      s2_sharing_q == s1_op_q.sharing);
+
+  a_follower_values_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_busy_q && s2_follow_q |-> s3_busy_q && s3_value_q.set == s2_set_q);
+
+  a_follower_no_value_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_follow_q |-> !value_read_o.valid);
 
   a_one_drop_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(stale_o && refusal_o));

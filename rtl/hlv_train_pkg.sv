@@ -46,6 +46,19 @@ package hlv_train_pkg;
     hlv_values_t values;
   } hlv_train_value_write_t;
 
+  // Halves an update reads: its own in partitioned mode, the named way's half for a
+  // hit in shared mode, both for a miss in shared mode
+  function automatic logic [1:0] hlv_train_halves(hlv_sharing_e sharing, logic hit, logic way_half,
+                                                  logic thread);
+    if (sharing != SharingShared) begin
+      return thread ? 2'b10 : 2'b01;
+    end
+    if (hit) begin
+      return way_half ? 2'b10 : 2'b01;
+    end
+    return 2'b11;
+  endfunction
+
   // Lowest way of a mask, way 0 when the mask is empty
   function automatic logic [1:0] hlv_first_way(logic [NumWays-1:0] mask);
     logic [1:0] way;

@@ -167,7 +167,11 @@ class hlv_core_bfm;
     req = '0;
     if (loads[thread].size() == 0) return 0;
     if (inflight(thread) >= max_inflight) return 0;
-    while (rng.chance(gap_percent) && inflight(thread) < max_inflight - 1) begin
+    while (rng.chance(
+        gap_percent
+    ) && inflight(
+        thread
+    ) < max_inflight - 1) begin
       entry = '{default: 0};
       entry.rob_id = next_rob_id[thread];
       entry.is_load = 0;
@@ -260,10 +264,11 @@ class hlv_core_bfm;
     end
     if (wb_on) begin
       for (int t = 0; t < NumThreads; t++)
-        foreach (rob[t][i])
-          if (rob[t][i].is_load && rob[t][i].has_entry &&
-              (rob[t][i].wb_count == 0 || rng.chance(wb_again_percent)))
-            candidates.push_back(t * 1024 + i);
+      foreach (rob[t][i])
+      if (rob[t][i].is_load && rob[t][i].has_entry && (rob[t][i].wb_count == 0 || rng.chance(
+              wb_again_percent
+          )))
+        candidates.push_back(t * 1024 + i);
       for (int p = 0; p < NumWbPorts && candidates.size() > 0; p++) begin
         int pick;
         int t;
@@ -278,8 +283,8 @@ class hlv_core_bfm;
         in.wb[p].vpq_idx = rob[t][i].vpq_idx;
         in.wb[p].rob_id = rob[t][i].rob_id;
         in.wb[p].value = rob[t][i].value;
-        in.wb[p].consumed = rob[t][i].predicted ? rng.chance(consume_percent)
-                                                : rng.chance(consume_unpredicted_percent);
+        in.wb[p].consumed = rob[t][i].predicted ? rng.chance(consume_percent) :
+            rng.chance(consume_unpredicted_percent);
         if (rng.chance(bad_wb_percent)) begin
           if (rng.chance(50)) in.wb[p].rob_id = rng.below(512);
           else in.wb[p].vpq_idx = rng.below(64);
@@ -306,7 +311,7 @@ class hlv_core_bfm;
         if (flush_in_wb_cycle) begin
           foreach (rob[t][i]) if (rob[t][i].wb_cycle == cycle && rng.chance(50)) pick = i;
         end
-        in.flush[t].valid = 1;
+        in.flush[t].valid  = 1;
         in.flush[t].rob_id = pick < rob[t].size() ? rob[t][pick].rob_id : next_rob_id[t];
         squash(t, in.flush[t].rob_id);
         flushes_sent++;
@@ -351,7 +356,9 @@ class hlv_core_bfm;
         retire_silent(u);
         if (rob[u].size() > 0 && rob[u][0].is_load && rob[u][0].has_entry &&
             ((rob[u][0].wb_cycle >= 0 && rob[u][0].wb_cycle < cycle) ||
-             rng.chance(early_commit_percent)))
+             rng.chance(
+                early_commit_percent
+            )))
           ready_threads.push_back(u);
       end
       if (ready_threads.size() == 0 || !rng.chance(commit_percent)) break;
@@ -374,22 +381,24 @@ class hlv_core_bfm;
   function void retire_silent(int thread);
     while (rob[thread].size() > 0) begin
       if (!rob[thread][0].is_load) void'(rob[thread].pop_front());
-      else if (rob[thread][0].responded && !rob[thread][0].has_entry) void'(rob[thread].pop_front());
+      else if (rob[thread][0].responded && !rob[thread][0].has_entry)
+        void'(rob[thread].pop_front());
       else break;
     end
   endfunction
 
   function void squash(int thread, bit [RobIdBits-1:0] flush_id);
-    while (rob[thread].size() > 0 && rob_squashed(rob[thread][$].rob_id, flush_id))
-      void'(rob[thread].pop_back());
+    while (rob[thread].size() > 0 && rob_squashed(
+        rob[thread][$].rob_id, flush_id
+    ))
+    void'(rob[thread].pop_back());
     next_rob_id[thread] = flush_id;
   endfunction
 
   // Drop every load's entry knowledge after the block was reset
   function void forget_lookups_in_flight();
     for (int t = 0; t < NumThreads; t++)
-      foreach (rob[t][i])
-        if (!rob[t][i].responded) rob[t][i].responded = 1;
+    foreach (rob[t][i]) if (!rob[t][i].responded) rob[t][i].responded = 1;
   endfunction
 endclass
 
@@ -440,7 +449,7 @@ class hlv_apb_master;
     in.pprot = '0;
     if (state == 0 && ops.size() > 0) begin
       current = ops.pop_front();
-      state = 1;
+      state   = 1;
     end else if (state == 1) begin
       state = 2;
     end

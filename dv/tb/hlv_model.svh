@@ -38,6 +38,7 @@ class hlv_model;
   int next_seq[NumThreads];
   int retired_seq[NumThreads];
   int line_floor[NumThreads];
+  longint issue_floor[NumThreads];
   longint next_gseq;
   tb_update_t arrivals_next[$];
   tb_update_t arrivals_now[$];
@@ -49,6 +50,17 @@ class hlv_model;
   int sim_wait[NumThreads][2];
   int sim_urgent_wait[NumThreads][2];
   bit [15:0] lookup_ports[NumThreads];
+
+  // Queue drain by the issue rules of the specification, used in partitioned mode with no walk
+  // to guess which possible drops happen
+  tb_queue_item_t spec_fifo[NumThreads][$];
+  tb_queue_item_t spec_stage[NumThreads][$];
+  int spec_head_seq[NumThreads];
+  int spec_wait[NumThreads];
+  tb_queue_item_t spec_last_issue[NumThreads];
+  longint spec_last_issue_cycle[NumThreads];
+  bit spec_valid[NumThreads];
+  bit [24:0] read_groups[$];
 
   // VPQ and lookups in flight
   tb_vpq_entry_t vpq[VpqEntries];
@@ -78,6 +90,8 @@ class hlv_model;
   // Values each context has trained, for the isolation check
   bit iso_values[longint];
   string expected_detail;
+  string expected_latest;
+  longint explain_cycle = -1;
 
   // Statistics
   longint stat_exact_checks;
@@ -87,14 +101,26 @@ class hlv_model;
   longint stat_lookups[NumThreads];
   longint stat_conflicts_accepted;
   longint stat_maybe_drops[NumThreads];
+  longint stat_drops_settled[NumThreads];
+  longint stat_exact_by_thread[NumThreads];
+  longint stat_loose_by_thread[NumThreads];
+
+  // Possible queue-full drops not yet settled by a read of DROP_QUEUE_FULL. While a thread has
+  // any, its table is still checked on the guess that none happened, and the mismatches wait
+  // here until a read shows whether the guess held
+  bit unsettled_drops[NumThreads][$];
+  longint last_drop_event[NumThreads];
+  string held_errors[NumThreads][$];
+  longint last_clear_cycle;
   longint stat_mispredicts;
 
   function new(hlv_scoreboard scoreboard);
     sb = scoreboard;
+    void'($value$plusargs("explain=%d", explain_cycle));
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) begin
         lines[s][w] = '0;
-        nru[s][w] = 0;
+        nru[s][w]   = 0;
       end
     end
     clear_counter_tables();
@@ -104,9 +130,8 @@ class hlv_model;
 
   function void clear_counter_tables();
     for (int t = 0; t < NumThreads; t++)
-      for (int i = 0; i < NumSlots; i++)
-        for (int h = 0; h < (1 << HistBits); h++)
-          counters[t][i][h] = '0;
+    for (int i = 0; i < NumSlots; i++)
+    for (int h = 0; h < (1 << HistBits); h++) counters[t][i][h] = '0;
   endfunction
 
   // Reset of everything but the arrays, which the sweep clears
@@ -132,7 +157,7 @@ class hlv_model;
       nru_uncertain[s] = 0;
       for (int w = 0; w < NumWays; w++) begin
         lines[s][w] = '0;
-        nru[s][w] = 0;
+        nru[s][w]   = 0;
       end
     end
     clear_counter_tables();
@@ -141,6 +166,10 @@ class hlv_model;
       next_seq[t] = 1;
       retired_seq[t] = 0;
       line_floor[t] = 0;
+      issue_floor[t] = 0;
+      unsettled_drops[t].delete();
+      held_errors[t].delete();
+      last_drop_event[t] = -10;
       occupancy[t] = 0;
       used[t] = 0;
       mp_valid[t] = 0;
@@ -148,6 +177,12 @@ class hlv_model;
       training_counters_loose[t] = 0;
       updates_pushed[t] = 0;
       lookup_ports[t] = '0;
+      spec_fifo[t].delete();
+      spec_stage[t].delete();
+      spec_head_seq[t] = 0;
+      spec_wait[t] = 0;
+      spec_last_issue_cycle[t] = -10;
+      spec_valid[t] = 1;
       for (int v = 0; v < 2; v++) begin
         sim_fifo[t][v].delete();
         sim_stage[t][v].delete();
@@ -202,7 +237,7 @@ class hlv_model;
     bit [15:0] needs;
     needs = '0;
     if (shared_mode) begin
-      needs[2*bank] = 1;
+      needs[2*bank]   = 1;
       needs[2*bank+1] = 1;
     end else begin
       needs[2*bank+thread] = 1;
@@ -233,9 +268,20 @@ class hlv_model;
     return result;
   endfunction
 
+  // Last update whose write can have landed by a cycle, one issue per thread and cycle
+  function int last_seq_written_by(int thread, longint limit);
+    int result;
+    result = retired_seq[thread];
+    foreach (pending[thread][i]) begin
+      if (pending[thread][i].earliest_write <= limit) result = pending[thread][i].seq;
+      else break;
+    end
+    return result;
+  endfunction
+
   // Line of the table after a prefix of each thread's updates
   function tb_line_t view_line(int set, int way, int prefix[NumThreads]);
-    longint best_gseq;
+    longint   best_gseq;
     tb_line_t result;
     result = lines[set][way];
     best_gseq = -1;
@@ -285,18 +331,20 @@ class hlv_model;
     value = predicted ? line.value[best_slot] : '0;
   endfunction
 
-  // Lowest prefix below which at most two counter writes of the thread lie
+  // Lowest counter prefix for a line prefix: every counter write before the last visible line
+  // write has landed, because one thread writes at most one line per cycle
   function int counter_prefix_low(int thread, int line_prefix);
-    int writes;
-    writes = 0;
+    int last_written;
+    last_written = -1;
     for (int i = pending[thread].size() - 1; i >= 0; i--) begin
       if (pending[thread][i].seq > line_prefix) continue;
-      if (pending[thread][i].counter_touched != 0) begin
-        writes++;
-        if (writes == 3) return pending[thread][i].seq;
+      if (last_written < 0) begin
+        if (pending[thread][i].status == UpdWritten) last_written = pending[thread][i].seq;
+      end else if (pending[thread][i].counter_touched != 0) begin
+        return pending[thread][i].seq;
       end
     end
-    return retired_seq[thread];
+    return last_written < 0 ? line_prefix : retired_seq[thread];
   endfunction
 
   // Check a table-dependent response against every legal visibility
@@ -330,14 +378,15 @@ class hlv_model;
     hit_gen = 0;
     expected_text = "";
     ways = allowed_ways(rec.req.thread, rec.sharing);
+    // Line writes landing by cycle + 1 are seen, counter writes one cycle behind their line
     for (int u = 0; u < NumThreads; u++) begin
-      kmax[u] = last_seq_committed_by(u, rec.cycle + 1 - WriteMin);
+      kmax[u] = last_seq_written_by(u, rec.cycle + 1);
       kmin[u] = last_seq_committed_by(u, rec.cycle + 1 - WriteMax);
       if (line_floor[u] > kmin[u]) kmin[u] = line_floor[u];
       if (kmin[u] > kmax[u]) kmin[u] = kmax[u];
     end
-    kc_max = last_seq_committed_by(t, rec.cycle - 1 - WriteMin);
-    kc_min = last_seq_committed_by(t, rec.cycle - 1 - WriteMax);
+    kc_max = last_seq_written_by(t, rec.cycle);
+    kc_min = last_seq_committed_by(t, rec.cycle - WriteMax);
 
     // Breakpoints of the line view
     breaks_own.push_back(kmin[t]);
@@ -368,7 +417,7 @@ class hlv_model;
           if (line.valid && line.owner == rec.req.thread && line.domain == rec.req.domain &&
               line.tag == rec.tag) begin
             if (match_way >= 0) sb.error($sformatf("model: two lines match set %0d", rec.set));
-            match_way = w;
+            match_way  = w;
             match_line = line;
           end
         end
@@ -385,7 +434,7 @@ class hlv_model;
         kc_low = counter_prefix_low(t, prefix[t]);
         if (kc_low < kc_min) kc_low = kc_min;
         kc_high = next_break < kc_max ? next_break : kc_max;
-        if (kc_low > kc_high) kc_low = kc_high;
+        if (kc_low > kc_high) continue;
         counter_breaks.delete();
         counter_breaks.push_back(kc_low);
         foreach (pending[t][i]) begin
@@ -394,21 +443,65 @@ class hlv_model;
             counter_breaks.push_back(pending[t][i].seq);
         end
         foreach (counter_breaks[ci]) begin
-          predict_line(match_line, rec.req.thread, counter_breaks[ci], rec.last_value,
-                       rec.profile, predicted, value);
+          predict_line(match_line, rec.req.thread, counter_breaks[ci], rec.last_value, rec.profile,
+                       predicted, value);
           reason = predicted ? ReasonPredicted : ReasonLowConf;
+          if (rec.cycle == explain_cycle)
+            $display(
+                "EXPLAIN port %0d line prefix %0d counter prefix %0d (window %0d..%0d): hist %03h count %0d counters %0d %0d %0d %0d -> %s",
+                rec.port,
+                prefix[t],
+                counter_breaks[ci],
+                kc_min,
+                kc_max,
+                match_line.hist[0],
+                match_line.count,
+                view_counter(
+                    t, 0, match_line.hist[0], counter_breaks[ci]
+                ),
+                view_counter(
+                    t, 1, match_line.hist[1], counter_breaks[ci]
+                ),
+                view_counter(
+                    t, 2, match_line.hist[2], counter_breaks[ci]
+                ),
+                view_counter(
+                    t, 3, match_line.hist[3], counter_breaks[ci]
+                ),
+                reason_name(
+                    reason
+                )
+            );
           if (expected_text == "")
             expected_text = predicted ? $sformatf("predicted 0x%016x", value) : "low confidence";
-          if (expected_detail == "")
-            expected_detail = $sformatf("line way %0d gen %0d count %0d hist %03h %03h %03h %03h, counters (prefix %0d, window %0d..%0d) %0d %0d %0d %0d, line prefix %0d of %0d..%0d",
-                                        match_way, match_line.gen, match_line.count,
-                                        match_line.hist[0], match_line.hist[1], match_line.hist[2],
-                                        match_line.hist[3], counter_breaks[ci], kc_min, kc_max,
-                                        view_counter(t, 0, match_line.hist[0], counter_breaks[ci]),
-                                        view_counter(t, 1, match_line.hist[1], counter_breaks[ci]),
-                                        view_counter(t, 2, match_line.hist[2], counter_breaks[ci]),
-                                        view_counter(t, 3, match_line.hist[3], counter_breaks[ci]),
-                                        prefix[t], kmin[t], kmax[t]);
+          expected_latest = $sformatf(
+              "line way %0d gen %0d count %0d hist %03h %03h %03h %03h, counters (prefix %0d, window %0d..%0d) %0d %0d %0d %0d, line prefix %0d of %0d..%0d",
+              match_way,
+              match_line.gen,
+              match_line.count,
+              match_line.hist[0],
+              match_line.hist[1],
+              match_line.hist[2],
+              match_line.hist[3],
+              counter_breaks[ci],
+              kc_min,
+              kc_max,
+              view_counter(
+                  t, 0, match_line.hist[0], counter_breaks[ci]
+              ),
+              view_counter(
+                  t, 1, match_line.hist[1], counter_breaks[ci]
+              ),
+              view_counter(
+                  t, 2, match_line.hist[2], counter_breaks[ci]
+              ),
+              view_counter(
+                  t, 3, match_line.hist[3], counter_breaks[ci]
+              ),
+              prefix[t],
+              kmin[t],
+              kmax[t]
+          );
           if (rsp.reason == reason && (!predicted || rsp.value == value)) begin
             hit = 1;
             hit_way = match_way[1:0];
@@ -424,7 +517,8 @@ class hlv_model;
 
   // Isolation: could this thread and domain have trained the value at this PC
   function bit value_isolated(tb_lookup_t rec, bit [63:0] value);
-    return iso_values.exists(isolation_key(rec.req.thread, rec.req.domain, rec.set, rec.tag, value));
+    return
+        iso_values.exists(isolation_key(rec.req.thread, rec.req.domain, rec.set, rec.tag, value));
   endfunction
 
   // Response check of one port
@@ -446,8 +540,11 @@ class hlv_model;
       end
     end
     if (found < 0 || inflight[found].killed) begin
-      sb.check(!rsp.valid, $sformatf("port %0d: response valid with no live request three cycles earlier (rob_id 0x%0h)",
-                                     port, rsp.rob_id));
+      sb.check(!rsp.valid, $sformatf(
+               "port %0d: response valid with no live request three cycles earlier (rob_id 0x%0h)",
+               port,
+               rsp.rob_id
+               ));
       if (found >= 0) inflight.delete(found);
       return;
     end
@@ -457,20 +554,27 @@ class hlv_model;
     stat_responses++;
     sb.checks++;
     if (!rsp.valid) begin
-      sb.error($sformatf("port %0d: no response to lookup of cycle %0d (thread %0d pc 0x%0h rob_id 0x%0h)",
-                         port, rec.cycle, t, rec.req.pc, rec.req.rob_id));
+      sb.error($sformatf(
+               "port %0d: no response to lookup of cycle %0d (thread %0d pc 0x%0h rob_id 0x%0h)",
+               port,
+               rec.cycle,
+               t,
+               rec.req.pc,
+               rec.req.rob_id
+               ));
       if (rec.admitted) used[t]--;
       return;
     end
-    sb.check(rsp.rob_id == rec.req.rob_id, $sformatf("port %0d: rob_id 0x%0h, expected 0x%0h",
-                                                     port, rsp.rob_id, rec.req.rob_id));
-    sb.check(rsp.predicted == (rsp.reason == ReasonPredicted),
-             $sformatf("port %0d: predicted flag %0d with reason %s", port, rsp.predicted,
-                       reason_name(rsp.reason)));
-    sb.check(rsp.predicted || rsp.value == 0, $sformatf("port %0d: value 0x%0h without prediction",
-                                                        port, rsp.value));
-    sb.check(rsp.vpq_valid || rsp.vpq_idx == 0, $sformatf("port %0d: vpq_idx %0d without entry",
-                                                          port, rsp.vpq_idx));
+    sb.check(rsp.rob_id == rec.req.rob_id, $sformatf(
+             "port %0d: rob_id 0x%0h, expected 0x%0h", port, rsp.rob_id, rec.req.rob_id));
+    sb.check(
+        rsp.predicted == (rsp.reason == ReasonPredicted), $sformatf(
+        "port %0d: predicted flag %0d with reason %s", port, rsp.predicted, reason_name(rsp.reason)
+        ));
+    sb.check(rsp.predicted || rsp.value == 0, $sformatf(
+             "port %0d: value 0x%0h without prediction", port, rsp.value));
+    sb.check(rsp.vpq_valid || rsp.vpq_idx == 0, $sformatf(
+             "port %0d: vpq_idx %0d without entry", port, rsp.vpq_idx));
     stat_lookups[t]++;
     count(t, CntLookups);
     if (rsp.predicted) begin
@@ -484,61 +588,131 @@ class hlv_model;
       accepted = rsp.reason == rec.base_reason;
       if (!accepted && rec.suppress_ambiguous && rec.base_reason == ReasonSuppressed)
         accepted = rsp.reason inside {ReasonNoVpq, ReasonBankConflict, ReasonTagMiss};
-      sb.check(accepted, $sformatf("port %0d: lookup of cycle %0d (thread %0d pc 0x%0h): reason %s, expected %s",
-                                   port, rec.cycle, t, rec.req.pc, reason_name(rsp.reason),
-                                   reason_name(rec.base_reason)));
-      sb.check(!rsp.vpq_valid, $sformatf("port %0d: VPQ entry given with reason %s", port,
-                                         reason_name(rec.base_reason)));
+      sb.check(accepted, $sformatf(
+               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h): reason %s, expected %s",
+               port,
+               rec.cycle,
+               t,
+               rec.req.pc,
+               reason_name(
+                   rsp.reason
+               ),
+               reason_name(
+                   rec.base_reason
+               )
+               ));
+      sb.check(!rsp.vpq_valid, $sformatf(
+               "port %0d: VPQ entry given with reason %s", port, reason_name(rec.base_reason)));
       return;
     end
 
     // Admitted: the entry index must be free and in the thread's range
     if (!rsp.vpq_valid) begin
-      sb.error($sformatf("port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) admitted but got no entry (reason %s)",
-                         port, rec.cycle, t, rec.req.pc, reason_name(rsp.reason)));
+      sb.error($sformatf(
+               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) admitted but got no entry (reason %s)",
+               port,
+               rec.cycle,
+               t,
+               rec.req.pc,
+               reason_name(
+                   rsp.reason
+               )
+               ));
       used[t]--;
       return;
     end
     idx = rsp.vpq_idx;
-    sb.check(idx / VpqPerThreadTb == t, $sformatf("port %0d: vpq_idx %0d outside thread %0d's range",
-                                                  port, idx, t));
-    sb.check(!vpq[idx].held && vpq[idx].free_from <= rec.cycle,
-             $sformatf("port %0d: vpq_idx %0d given in cycle %0d is not free (held %0d, free from %0d)",
-                       port, idx, rec.cycle, vpq[idx].held, vpq[idx].free_from));
+    sb.check(idx / VpqPerThreadTb == t, $sformatf(
+             "port %0d: vpq_idx %0d outside thread %0d's range", port, idx, t));
+    sb.check(!vpq[idx].held && vpq[idx].free_from <= rec.cycle, $sformatf(
+             "port %0d: vpq_idx %0d given in cycle %0d is not free (held %0d, free from %0d)",
+             port,
+             idx,
+             rec.cycle,
+             vpq[idx].held,
+             vpq[idx].free_from
+             ));
     hit = 0;
     hit_way = 0;
     hit_gen = 0;
     if (rec.conflict_exact) begin
-      sb.check(rsp.reason == ReasonBankConflict,
-               $sformatf("port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) lost its read port to a lower port, reason %s",
-                         port, rec.cycle, t, rec.req.pc, reason_name(rsp.reason)));
+      sb.check(rsp.reason == ReasonBankConflict, $sformatf(
+               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) lost its read port to a lower port, reason %s",
+               port,
+               rec.cycle,
+               t,
+               rec.req.pc,
+               reason_name(
+                   rsp.reason
+               )
+               ));
     end else if (rsp.reason == ReasonBankConflict) begin
-      sb.check(rec.conflict_possible,
-               $sformatf("port %0d: lookup of cycle %0d (thread %0d pc 0x%0h bank %0d) got bank conflict with no urgent training or walk able to take its port",
-                         port, rec.cycle, t, rec.req.pc, pc_bank(rec.req.pc)));
+      sb.check(rec.conflict_possible, $sformatf(
+               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h bank %0d) got bank conflict with no urgent training or walk able to take its port",
+               port,
+               rec.cycle,
+               t,
+               rec.req.pc,
+               pc_bank(
+                   rec.req.pc
+               )
+               ));
       stat_conflicts_accepted++;
     end else if (!(rsp.reason inside {ReasonTagMiss, ReasonLowConf, ReasonPredicted})) begin
-      sb.error($sformatf("port %0d: admitted lookup of cycle %0d got reason %s", port, rec.cycle,
-                         reason_name(rsp.reason)));
+      sb.error($sformatf(
+               "port %0d: admitted lookup of cycle %0d got reason %s",
+               port,
+               rec.cycle,
+               reason_name(
+                   rsp.reason
+               )
+               ));
     end else if (!exact[t] || set_ambiguous[rec.set] || rec.sharing_ambiguous) begin
       stat_loose_checks++;
+      stat_loose_by_thread[t]++;
       if (rsp.predicted && !value_isolated(rec, rsp.value)) begin
         sb.isolation_errors++;
-        sb.error($sformatf("ISOLATION port %0d: thread %0d domain %0d pc 0x%0h predicted 0x%016x, which it never trained",
-                           port, t, rec.req.domain, rec.req.pc, rsp.value));
+        sb.error($sformatf(
+                 "ISOLATION port %0d: thread %0d domain %0d pc 0x%0h predicted 0x%016x, which it never trained",
+                 port,
+                 t,
+                 rec.req.domain,
+                 rec.req.pc,
+                 rsp.value
+                 ));
       end
     end else begin
       stat_exact_checks++;
+      stat_exact_by_thread[t]++;
       expected_detail = "";
+      expected_latest = "";
       if (!match_table_outcome(rec, rsp, hit, hit_way, hit_gen, expected_text)) begin
-        if (expected_detail != "") sb.note(expected_detail);
+        string text;
         if (rsp.predicted && !value_isolated(rec, rsp.value)) sb.isolation_errors++;
-        sb.error($sformatf("port %0d: lookup of cycle %0d (thread %0d domain %0d pc 0x%0h set %0d tag 0x%0h): got %s%s, expected %s%s",
-                           port, rec.cycle, t, rec.req.domain, rec.req.pc, rec.set, rec.tag,
-                           reason_name(rsp.reason),
-                           rsp.predicted ? $sformatf(" 0x%016x", rsp.value) : "",
-                           expected_text == "" ? "?" : expected_text,
-                           (rsp.predicted && !value_isolated(rec, rsp.value)) ? " (ISOLATION: value never trained by this context)" : ""));
+        text = $sformatf(
+            "port %0d: lookup of cycle %0d (thread %0d domain %0d pc 0x%0h set %0d tag 0x%0h): got %s%s, expected %s%s",
+            port,
+            rec.cycle,
+            t,
+            rec.req.domain,
+            rec.req.pc,
+            rec.set,
+            rec.tag,
+            reason_name(
+                rsp.reason
+            ),
+            rsp.predicted ? $sformatf(
+                " 0x%016x", rsp.value
+            ) : "",
+            expected_text == "" ? "?" : expected_text,
+            (rsp.predicted && !value_isolated(
+                rec, rsp.value
+            )) ? " (ISOLATION: value never trained by this context)" : ""
+        );
+        if (expected_latest != "") text = {text, "; latest view: ", expected_latest};
+        if (unsettled_drops[t].size() > 0 && (!rsp.predicted || value_isolated(rec, rsp.value)))
+          held_errors[t].push_back($sformatf("cycle %0d: %s", cycle, text));
+        else sb.error(text);
       end
     end
 
@@ -571,10 +745,18 @@ class hlv_model;
         a = out.rsp[inflight[i].group_leader];
         b = out.rsp[inflight[i].port];
         if (a.reason inside {ReasonTagMiss, ReasonLowConf, ReasonPredicted, ReasonBankConflict})
-          sb.check(a.reason == b.reason && a.value == b.value,
-                   $sformatf("identical lookups on ports %0d and %0d of cycle %0d got %s and %s",
-                             inflight[i].group_leader, inflight[i].port, cycle - 3,
-                             reason_name(a.reason), reason_name(b.reason)));
+          sb.check(a.reason == b.reason && a.value == b.value, $sformatf(
+                   "identical lookups on ports %0d and %0d of cycle %0d got %s and %s",
+                   inflight[i].group_leader,
+                   inflight[i].port,
+                   cycle - 3,
+                   reason_name(
+                       a.reason
+                   ),
+                   reason_name(
+                       b.reason
+                   )
+                   ));
       end
     end
   endfunction
@@ -625,13 +807,13 @@ class hlv_model;
       // Allocation
       own_lines = 0;
       for (int w = 0; w < NumWays; w++)
-        if (lines[s][w].valid && lines[s][w].owner == u.thread) own_lines++;
+      if (lines[s][w].valid && lines[s][w].owner == u.thread) own_lines++;
       if (!u.sharing) candidates = allowed;
       else if (own_lines < u.cap) candidates = 4'b1111;
       else begin
         candidates = '0;
         for (int w = 0; w < NumWays; w++)
-          candidates[w] = lines[s][w].valid && lines[s][w].owner == u.thread;
+        candidates[w] = lines[s][w].valid && lines[s][w].owner == u.thread;
       end
       if (candidates == 0) begin
         u.status = UpdRefused;
@@ -640,9 +822,8 @@ class hlv_model;
       end
       victim = -1;
       for (int w = 0; w < NumWays && victim < 0; w++)
-        if (candidates[w] && !lines[s][w].valid) victim = w;
-      for (int w = 0; w < NumWays && victim < 0; w++)
-        if (candidates[w] && !nru[s][w]) victim = w;
+      if (candidates[w] && !lines[s][w].valid) victim = w;
+      for (int w = 0; w < NumWays && victim < 0; w++) if (candidates[w] && !nru[s][w]) victim = w;
       for (int w = 0; w < NumWays && victim < 0; w++) if (candidates[w]) victim = w;
       if (set_nru_uncertain(s) && u.sharing) set_ambiguous[s] = 1;
       u.line_before = lines[s][victim];
@@ -678,8 +859,12 @@ class hlv_model;
       old_hist = line.hist[i];
       old_counter = counters[t][i][old_hist];
       if (old_counter > counter_max(u.profile)) old_counter = counter_max(u.profile);
-      if (match) new_counter = old_counter + 1 > counter_max(u.profile) ? counter_max(u.profile)
-                                                                         : old_counter + 1;
+      if (match)
+        new_counter = old_counter + 1 > counter_max(
+            u.profile
+        ) ? counter_max(
+            u.profile
+        ) : old_counter + 1;
       else new_counter = old_counter > penalty(u.profile) ? old_counter - penalty(u.profile) : 0;
       u.counter_touched[i] = 1;
       u.counter_index[i] = old_hist;
@@ -691,15 +876,15 @@ class hlv_model;
     if (u.last_value) begin
       if (!any_match) begin
         line.value[0] = u.value;
-        line.hist[0] = '0;
+        line.hist[0]  = '0;
       end
     end else if (!any_match) begin
       for (int i = NumSlots - 1; i > 0; i--) begin
         line.value[i] = line.value[i-1];
-        line.hist[i] = line.hist[i-1];
+        line.hist[i]  = line.hist[i-1];
       end
       line.value[0] = u.value;
-      line.hist[0] = '0;
+      line.hist[0]  = '0;
       if (line.count < 4) line.count = line.count + 1;
     end
     lines[s][target] = line;
@@ -722,8 +907,7 @@ class hlv_model;
     nru[s][way] = 1;
     all_set = 1;
     for (int w = 0; w < NumWays; w++) if (allowed[w] && !nru[s][w]) all_set = 0;
-    if (all_set)
-      for (int w = 0; w < NumWays; w++) if (allowed[w] && w != way) nru[s][w] = 0;
+    if (all_set) for (int w = 0; w < NumWays; w++) if (allowed[w] && w != way) nru[s][w] = 0;
   endfunction
 
   // Cross-thread updates of one set in shared mode can land in either order
@@ -774,7 +958,8 @@ class hlv_model;
               issue = !(sharing || walk_possible) || sim_urgent_wait[t][v] >= 3;
               sim_urgent_wait[t][v]++;
             end else begin
-              issue = (lookup_ports[t] & port_needs(head.bank, t[0], sharing)) == 0 && !walk_possible;
+              issue = (lookup_ports[t] & port_needs(head.bank, t[0], sharing)) == 0 &&
+                  !walk_possible;
               if (sharing && sim_fifo[1-t][v].size() + sim_stage[1-t][v].size() > 0) issue = 0;
             end
           end
@@ -788,17 +973,76 @@ class hlv_model;
     end
   endfunction
 
+  // Earliest line write: issue from the cycle after commit, one issue per thread and cycle,
+  // line written three cycles after issue
+  function void set_earliest_write(ref tb_update_t u);
+    longint issue;
+    issue = u.commit_cycle + 1;
+    if (issue < issue_floor[u.thread] + 1) issue = issue_floor[u.thread] + 1;
+    u.earliest_write = issue + 3;
+    if (u.status inside {UpdWritten, UpdStale, UpdRefused} && !u.maybe_dropped)
+      issue_floor[u.thread] = issue;
+  endfunction
+
+  // One cycle of the issue rules for one thread: the oldest update issues when it is urgent,
+  // when it takes the line of the update issued in the cycle before, when it shares a winning
+  // lookup's reads, or when no lookup of its thread needs its read port
+  function void spec_queue_step(int t, bit init_busy);
+    tb_queue_item_t head;
+    bit from_fifo;
+    bit issue;
+    if (sharing || walk_possible || init_busy) begin
+      spec_valid[t] = 0;
+    end else if (spec_fifo[t].size() == 0 && spec_stage[t].size() == 0) begin
+      spec_valid[t] = 1;
+    end
+    if (spec_fifo[t].size() > 0) begin
+      head = spec_fifo[t][0];
+      from_fifo = 1;
+    end else if (spec_stage[t].size() > 0) begin
+      head = spec_stage[t][0];
+      from_fifo = 0;
+    end else return;
+    if (head.seq != spec_head_seq[t]) begin
+      spec_head_seq[t] = head.seq;
+      spec_wait[t] = 0;
+    end
+    issue = !init_busy;
+    if (issue && spec_wait[t] < 8 && spec_fifo[t].size() < 12) begin
+      issue = (lookup_ports[t] & port_needs(head.bank, t[0], 0)) == 0;
+      if (spec_last_issue_cycle[t] == cycle - 1 && spec_last_issue[t].set == head.set &&
+          spec_last_issue[t].tag == head.tag && spec_last_issue[t].domain == head.domain)
+        issue = 1;
+      foreach (read_groups[i])
+      if (read_groups[i] == {t[0], head.domain, head.set, head.tag}) issue = 1;
+    end
+    if (!issue) begin
+      spec_wait[t]++;
+      return;
+    end
+    spec_last_issue[t] = head;
+    spec_last_issue_cycle[t] = cycle;
+    if (from_fifo) void'(spec_fifo[t].pop_front());
+    else void'(spec_stage[t].pop_front());
+  endfunction
+
   // Updates entering the input stage in this cycle
   function void admit_arrivals(bit init_busy);
     bit dropped[2];
+    bit spec_dropped;
     foreach (arrivals_now[i]) begin
       tb_queue_item_t item;
       item.seq = arrivals_now[i].seq;
       item.bank = arrivals_now[i].set[2:0];
       item.arrival = cycle;
+      item.set = arrivals_now[i].set;
+      item.tag = arrivals_now[i].tag;
+      item.domain = arrivals_now[i].domain;
       for (int v = 0; v < 2; v++) sim_stage[arrivals_now[i].thread][v].push_back(item);
+      spec_stage[arrivals_now[i].thread].push_back(item);
     end
     queue_step(init_busy);
+    for (int t = 0; t < NumThreads; t++) spec_queue_step(t, init_busy);
     foreach (arrivals_now[i]) begin
       tb_update_t u;
       int t;
@@ -813,20 +1057,29 @@ class hlv_model;
           end
         end
       end
+      spec_dropped = 0;
+      foreach (spec_stage[t][j]) begin
+        if (spec_stage[t][j].seq == u.seq) begin
+          if (spec_fifo[t].size() < QueueDepth) spec_fifo[t].push_back(spec_stage[t][j]);
+          else spec_dropped = 1;
+        end
+      end
       if (dropped[0]) begin
         u.status = UpdQueueFull;
         count(t, CntDropQueueFull);
+        last_drop_event[t] = cycle;
       end else begin
         if (dropped[1]) begin
           u.maybe_dropped = 1;
           count_maybe(t, CntDropQueueFull);
           stat_maybe_drops[t]++;
-          if (exact[t]) sb.note($sformatf("thread %0d: update of cycle %0d may have found its queue full (slow bound %0d queued, fast bound %0d); thread %0d's table is checked loosely from here",
-                                          t, u.commit_cycle, sim_fifo[t][1].size(), sim_fifo[t][0].size(), t));
-          exact[t] = 0;
-          training_counters_loose[t] = 1;
+          last_drop_event[t] = cycle;
+          if (exact[t]) unsettled_drops[t].push_back(spec_valid[t] && spec_dropped);
         end
-        if (inval_mask[u.domain]) begin
+        if (u.maybe_dropped && spec_valid[t] && spec_dropped) begin
+          // Guess dropped: the read of DROP_QUEUE_FULL confirms the guess or makes the thread loose
+          u.status = UpdQueueFull;
+        end else if (inval_mask[u.domain]) begin
           u.status = UpdSuppressed;
           count(t, CntDropSuppressed);
         end else begin
@@ -834,10 +1087,13 @@ class hlv_model;
           note_cross_thread_order(u);
         end
       end
+      set_earliest_write(u);
       pending[t].push_back(u);
     end
-    for (int t = 0; t < NumThreads; t++)
+    for (int t = 0; t < NumThreads; t++) begin
       for (int v = 0; v < 2; v++) sim_stage[t][v].delete();
+      spec_stage[t].delete();
+    end
     arrivals_now = arrivals_next;
     arrivals_next.delete();
   endfunction
@@ -850,15 +1106,15 @@ class hlv_model;
     if (walk_possible) return 1;
     queued = 0;
     foreach (pending[thread][i])
-      if (pending[thread][i].seq > line_floor[thread] &&
+    if (pending[thread][i].seq > line_floor[thread] &&
           !(pending[thread][i].status inside {UpdQueueFull, UpdSuppressed}) &&
           pending[thread][i].commit_cycle + WriteMax >= cycle)
-        queued++;
+      queued++;
     if (queued >= 12) begin
       foreach (pending[thread][i])
-        if (pending[thread][i].seq > line_floor[thread] && pending[thread][i].set[2:0] == bank &&
+      if (pending[thread][i].seq > line_floor[thread] && pending[thread][i].set[2:0] == bank &&
             pending[thread][i].commit_cycle + WriteMax >= cycle)
-          return 1;
+        return 1;
     end
     foreach (pending[thread][i]) begin
       if (pending[thread][i].seq <= line_floor[thread]) continue;
@@ -881,6 +1137,7 @@ class hlv_model;
       lookup_ports[t] = '0;
     end
     lookups_of_cycle.delete();
+    read_groups.delete();
     for (int p = 0; p < NumLookupPorts; p++) begin
       hlv_lookup_req_t rq;
       int t;
@@ -928,7 +1185,7 @@ class hlv_model;
             inflight[ib].req.thread == inflight[ia].req.thread &&
             inflight[ib].req.domain == inflight[ia].req.domain &&
             inflight[ib].set == inflight[ia].set && inflight[ib].tag == inflight[ia].tag) begin
-          inflight[ia].group_leader = inflight[ib].port;
+          inflight[ia].group_leader   = inflight[ib].port;
           inflight[ia].conflict_exact = inflight[ib].conflict_exact;
           break;
         end
@@ -936,7 +1193,11 @@ class hlv_model;
       if (inflight[ia].group_leader != inflight[ia].port) continue;
       needs = port_needs(pc_bank(inflight[ia].req.pc), inflight[ia].req.thread, sharing);
       if ((taken[inflight[ia].req.thread] & needs) != 0) inflight[ia].conflict_exact = 1;
-      else taken[inflight[ia].req.thread] |= needs;
+      else begin
+        taken[inflight[ia].req.thread] |= needs;
+        read_groups.push_back(
+            {inflight[ia].req.thread, inflight[ia].req.domain, inflight[ia].set, inflight[ia].tag});
+      end
     end
     for (int t = 0; t < NumThreads; t++) lookup_ports[t] = taken[t];
   endfunction
@@ -947,8 +1208,9 @@ class hlv_model;
       int ia;
       ia = lookups_of_cycle[a];
       if (inflight[ia].admitted && !inflight[ia].conflict_exact)
-        inflight[ia].conflict_possible =
-            urgent_conflict_possible(inflight[ia].req.thread, pc_bank(inflight[ia].req.pc));
+        inflight[ia].conflict_possible = urgent_conflict_possible(
+            inflight[ia].req.thread, pc_bank(inflight[ia].req.pc)
+        );
     end
   endfunction
 
@@ -1092,12 +1354,14 @@ class hlv_model;
     for (int t = 0; t < NumThreads; t++) begin
       if (!flush_valid[t]) continue;
       for (int i = 0; i < VpqEntries; i++)
-        if (vpq[i].held && vpq[i].thread == t && rob_squashed(vpq[i].rob_id, flush_id[t]))
-          free_now[i] = 1;
+      if (vpq[i].held && vpq[i].thread == t && rob_squashed(vpq[i].rob_id, flush_id[t]))
+        free_now[i] = 1;
       foreach (inflight[i]) begin
         if (inflight[i].req.thread == t && !inflight[i].killed &&
             inflight[i].cycle >= cycle - 2 && inflight[i].cycle < cycle &&
-            rob_squashed(inflight[i].req.rob_id, flush_id[t])) begin
+            rob_squashed(
+                inflight[i].req.rob_id, flush_id[t]
+            )) begin
           inflight[i].killed = 1;
           if (inflight[i].admitted) used[t]--;
         end
@@ -1120,34 +1384,33 @@ class hlv_model;
   function void apply_deferred_walks();
     if (deferred_inval != 0 && cycle >= deferred_inval_cycle + 3) begin
       for (int s = 0; s < NumSets; s++)
-        for (int w = 0; w < NumWays; w++)
-          if (lines[s][w].valid && deferred_inval[lines[s][w].domain]) begin
-            occupancy[lines[s][w].owner]--;
-            lines[s][w].valid = 0;
-          end
+      for (int w = 0; w < NumWays; w++)
+      if (lines[s][w].valid && deferred_inval[lines[s][w].domain]) begin
+        occupancy[lines[s][w].owner]--;
+        lines[s][w].valid = 0;
+      end
       deferred_inval = '0;
     end
     if (deferred_partition && cycle >= partition_cycle + 3) begin
       for (int s = 0; s < NumSets; s++)
-        for (int w = 0; w < NumWays; w++)
-          if (lines[s][w].valid && lines[s][w].owner != (w >= 2)) begin
-            occupancy[lines[s][w].owner]--;
-            lines[s][w].valid = 0;
-          end
+      for (int w = 0; w < NumWays; w++)
+      if (lines[s][w].valid && lines[s][w].owner != (w >= 2)) begin
+        occupancy[lines[s][w].owner]--;
+        lines[s][w].valid = 0;
+      end
       deferred_partition = 0;
     end
   endfunction
 
   function bit training_in_flight(longint since);
     for (int t = 0; t < NumThreads; t++)
-      foreach (pending[t][i])
-        if (pending[t][i].commit_cycle + WriteMax >= since) return 1;
+    foreach (pending[t][i]) if (pending[t][i].commit_cycle + WriteMax >= since) return 1;
     return arrivals_now.size() > 0 || arrivals_next.size() > 0;
   endfunction
 
   function bit quiescent();
     return !training_in_flight(cycle) && !walk_possible && deferred_inval == 0 &&
-           !deferred_partition;
+        !deferred_partition;
   endfunction
 
   // Registers
@@ -1194,9 +1457,14 @@ class hlv_model;
     address = in.paddr;
     mapped = reg_mapped(address & ~3, writable, readable);
     error = !mapped || address[1:0] != 0 || (in.pwrite && !writable) || !in.pprot[0];
-    sb.check(out.pslverr == error,
-             $sformatf("APB %s 0x%03h prot %0d: PSLVERR %0d, expected %0d",
-                       in.pwrite ? "write" : "read", address, in.pprot, out.pslverr, error));
+    sb.check(out.pslverr == error, $sformatf(
+             "APB %s 0x%03h prot %0d: PSLVERR %0d, expected %0d",
+             in.pwrite ? "write" : "read",
+             address,
+             in.pprot,
+             out.pslverr,
+             error
+             ));
     if (error) return;
     if (in.pwrite) begin
       apb_write(address, in.pwdata, in.pstrb);
@@ -1218,8 +1486,8 @@ class hlv_model;
         if (value[2:0] > 4) value[2:0] = 4;
         if (value[10:8] > 4) value[10:8] = 4;
         caps_reg = value;
-        cap[0] = value[2:0];
-        cap[1] = value[10:8];
+        cap[0]   = value[2:0];
+        cap[1]   = value[10:8];
       end
       'h00C: begin
         if (strobe[0]) begin
@@ -1237,7 +1505,10 @@ class hlv_model;
         end
       end
       'h014: begin
-        if (strobe[0] && data[0]) clear_counters();
+        if (strobe[0] && data[0]) begin
+          clear_counters();
+          last_clear_cycle = cycle;
+        end
       end
       default: ;
     endcase
@@ -1301,7 +1572,7 @@ class hlv_model;
     int index;
     longint lo;
     longint hi;
-    expected = 0;
+    expected   = 0;
     exact_data = 1;
     case (address)
       'h000: expected = 32'h484C5650;
@@ -1311,16 +1582,18 @@ class hlv_model;
       'h010: begin
         // Sweep ends after 128 ready cycles; one cycle either side is accepted
         if (ready_cycles < InitCycles - 1 || ready_cycles > InitCycles + 2) begin
-          sb.check(data[0] == (ready_cycles <= InitCycles),
-                   $sformatf("STATUS.INIT_BUSY %0d in ready cycle %0d", data[0], ready_cycles));
+          sb.check(data[0] == (ready_cycles <= InitCycles), $sformatf(
+                   "STATUS.INIT_BUSY %0d in ready cycle %0d", data[0], ready_cycles));
         end
         if (!walk_possible && !sharing_ambiguous) begin
-          sb.check(data[4:1] == {1'b0, sharing, 1'b0, 1'b0},
-                   $sformatf("STATUS 0x%0h with no walk, sharing %0d", data, sharing));
+          sb.check(data[4:1] == {1'b0, sharing, 1'b0, 1'b0}, $sformatf(
+                   "STATUS 0x%0h with no walk, sharing %0d", data, sharing));
         end else begin
-          sb.check(cycle > last_walk_command + 256 || data[1] || data[2],
-                   $sformatf("STATUS 0x%0h: no walk busy or pending %0d cycles after a command",
-                             data, cycle - last_walk_command));
+          sb.check(cycle > last_walk_command + 256 || data[1] || data[2], $sformatf(
+                   "STATUS 0x%0h: no walk busy or pending %0d cycles after a command",
+                   data,
+                   cycle - last_walk_command
+                   ));
           if (data[2:1] == 0 && (deferred_inval == 0 && !deferred_partition)) begin
             walk_possible = 0;
             inval_mask = '0;
@@ -1339,11 +1612,11 @@ class hlv_model;
       end
       'h030, 'h034: begin
         if (!quiescent()) exact_data = 0;
-        else expected = occupancy[address == 'h034];
+        else expected = occupancy[address=='h034];
       end
       default: begin
         thread = address >= 'h200;
-        index = (address - (thread ? 'h200 : 'h100)) / 8;
+        index  = (address - (thread ? 'h200 : 'h100)) / 8;
         if (address[2] == 0) begin
           // Counter values move while traffic runs, so a range over two cycles is accepted
           lo = cnt_prev2_lo[thread][index] - training_events_in_flight(thread, index);
@@ -1353,9 +1626,11 @@ class hlv_model;
             hi = 64'h7FFFFFFFFFFF;
             lo = (index == CntDropQueueFull) ? lo : 0;
           end
-          sb.check(longint'(data) >= (lo & 32'hFFFFFFFF) && longint'(data) <= hi,
-                   $sformatf("counter %0d of thread %0d: LO 0x%0h, expected %0d..%0d", index,
-                             thread, data, lo, hi));
+          sb.check(
+              longint'(data) >= (lo & 32'hFFFFFFFF) && longint'(data) <= hi, $sformatf(
+              "counter %0d of thread %0d: LO 0x%0h, expected %0d..%0d", index, thread, data, lo, hi
+              ));
+          if (index == CntDropQueueFull) settle_drops(thread, data);
           last_lo_read = address;
           last_lo_valid = 1;
           last_lo_high = (lo >> 32) == (hi >> 32) ? 16'(lo >> 32) : 16'hFFFF;
@@ -1368,8 +1643,46 @@ class hlv_model;
       end
     endcase
     if (exact_data)
-      sb.check(data == expected, $sformatf("APB read 0x%03h: 0x%08h, expected 0x%08h", address,
-                                           data, expected));
+      sb.check(data == expected, $sformatf(
+               "APB read 0x%03h: 0x%08h, expected 0x%08h", address, data, expected));
+  endfunction
+
+  // A read of DROP_QUEUE_FULL settles the possible drops when no drop can be near the read
+  function void settle_drops(int thread, bit [31:0] data);
+    longint certain;
+    longint dropped;
+    int possible;
+    int guessed;
+    possible = unsettled_drops[thread].size();
+    if (possible == 0 || last_drop_event[thread] >= cycle - 4 || last_clear_cycle >= cycle - 4)
+      return;
+    guessed = 0;
+    foreach (unsettled_drops[thread][i]) guessed += unsettled_drops[thread][i] != 0;
+    certain = cnt_prev2_lo[thread][CntDropQueueFull];
+    dropped = longint'(data) - (certain & 32'hFFFFFFFF);
+    if (dropped == guessed) begin
+      stat_drops_settled[thread] += possible;
+      foreach (held_errors[thread][i]) sb.error(held_errors[thread][i]);
+    end else begin
+      sb.note($sformatf(
+              "thread %0d: DROP_QUEUE_FULL shows %0d of %0d possible drops happened, %0d were guessed; thread %0d's table is checked loosely from here",
+              thread,
+              dropped,
+              possible,
+              guessed,
+              thread
+              ));
+      exact[thread] = 0;
+      training_counters_loose[thread] = 1;
+    end
+    if (dropped >= 0 && dropped <= possible) begin
+      cnt_lo[thread][CntDropQueueFull] += dropped;
+      cnt_prev_lo[thread][CntDropQueueFull] += dropped;
+      cnt_hi[thread][CntDropQueueFull] -= possible - dropped;
+    end
+    foreach (pending[thread][i]) pending[thread][i].maybe_dropped = 0;
+    unsettled_drops[thread].delete();
+    held_errors[thread].delete();
   endfunction
 
   // Training events the model counted that the block may still have to count
@@ -1415,49 +1728,56 @@ class hlv_model;
     if (!in.rst_n) begin
       sb.check(!out.ready, "ready_o high while rst_ni is low");
       for (int p = 0; p < NumLookupPorts; p++)
-        sb.check(!out.rsp[p].valid, $sformatf("port %0d: response valid during reset", p));
+      sb.check(!out.rsp[p].valid, $sformatf("port %0d: response valid during reset", p));
       for (int t = 0; t < NumThreads; t++)
-        sb.check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict during reset", t));
+      sb.check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict during reset", t));
       if (prev_rst_n) do_reset();
       prev_rst_n = 0;
-      ready_now = 0;
+      ready_now  = 0;
       cycle++;
       return;
     end
     expected_ready = prev_rst_n;
     prev_rst_n = 1;
-    sb.check(out.ready == expected_ready, $sformatf("ready_o %0d, expected %0d", out.ready,
-                                                    expected_ready));
+    sb.check(out.ready == expected_ready, $sformatf(
+             "ready_o %0d, expected %0d", out.ready, expected_ready));
     ready_now = out.ready;
     if (!out.ready) begin
       for (int p = 0; p < NumLookupPorts; p++)
-        sb.check(!out.rsp[p].valid, $sformatf("port %0d: response valid while not ready", p));
+      sb.check(!out.rsp[p].valid, $sformatf("port %0d: response valid while not ready", p));
       for (int t = 0; t < NumThreads; t++)
-        sb.check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict while not ready", t));
+      sb.check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict while not ready", t));
       cycle++;
       return;
     end
     ready_cycles++;
     init_busy = ready_cycles <= InitCycles;
     for (int t = 0; t < NumThreads; t++)
-      for (int i = 0; i < NumCounters; i++) begin
-        cnt_prev2_lo[t][i] = cnt_prev_lo[t][i];
-        cnt_prev_lo[t][i] = cnt_lo[t][i];
-        cnt_prev_hi[t][i] = cnt_hi[t][i];
-      end
+    for (int i = 0; i < NumCounters; i++) begin
+      cnt_prev2_lo[t][i] = cnt_prev_lo[t][i];
+      cnt_prev_lo[t][i]  = cnt_lo[t][i];
+      cnt_prev_hi[t][i]  = cnt_hi[t][i];
+    end
 
     // Responses and reports due in this cycle
     retire_pending();
     check_groups(out);
     for (int p = 0; p < NumLookupPorts; p++) check_response(p, out.rsp[p]);
     for (int t = 0; t < NumThreads; t++) begin
-      sb.check(out.mispredict[t].valid == mp_valid[t] &&
+      sb.check(
+          out.mispredict[t].valid == mp_valid[t] &&
                (!mp_valid[t] || (out.mispredict[t].rob_id == mp_expected[t].rob_id &&
                                  out.mispredict[t].vpq_idx == mp_expected[t].vpq_idx)),
-               $sformatf("thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d rob_id 0x%0h idx %0d",
-                         t, out.mispredict[t].valid, out.mispredict[t].rob_id,
-                         out.mispredict[t].vpq_idx, mp_valid[t], mp_expected[t].rob_id,
-                         mp_expected[t].vpq_idx));
+          $sformatf(
+          "thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d rob_id 0x%0h idx %0d",
+          t,
+          out.mispredict[t].valid,
+          out.mispredict[t].rob_id,
+          out.mispredict[t].vpq_idx,
+          mp_valid[t],
+          mp_expected[t].rob_id,
+          mp_expected[t].vpq_idx
+          ));
     end
 
     // Transfers of this cycle

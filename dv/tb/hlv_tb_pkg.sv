@@ -6,8 +6,11 @@ package hlv_tb_pkg;
   // Register map from the software header
   import "DPI-C" function int hlv_regs_num_keys();
   import "DPI-C" function int hlv_regs_value(input int key);
-  import "DPI-C" function int hlv_regs_counter_offset(input int thread, input int index,
-                                                      input int high);
+  import "DPI-C" function int hlv_regs_counter_offset(
+    input int thread,
+    input int index,
+    input int high
+  );
 
   typedef enum int {
     KeyRegId,
@@ -203,6 +206,7 @@ package hlv_tb_pkg;
     int seq;
     longint gseq;
     longint commit_cycle;
+    longint earliest_write;
     bit thread;
     bit [DomainBits-1:0] domain;
     bit [7:0] set;
@@ -277,6 +281,9 @@ package hlv_tb_pkg;
     int seq;
     bit [2:0] bank;
     longint arrival;
+    bit [7:0] set;
+    bit [TagBits-1:0] tag;
+    bit [DomainBits-1:0] domain;
   } tb_queue_item_t;
 
   function automatic bit [2:0] pc_bank(bit [63:0] pc);

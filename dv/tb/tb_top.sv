@@ -34,25 +34,25 @@ module tb_top;
   end
 
   hlv_top dut (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .ready_o     (ready_o),
-    .lookup_req_i(lookup_req),
-    .lookup_rsp_o(lookup_rsp),
-    .wb_req_i    (wb_req),
-    .mispredict_o(mispredict),
-    .commit_req_i(commit_req),
-    .flush_req_i (flush_req),
-    .psel_i      (psel),
-    .penable_i   (penable),
-    .pwrite_i    (pwrite),
-    .paddr_i     (paddr),
-    .pwdata_i    (pwdata),
-    .pstrb_i     (pstrb),
-    .pprot_i     (pprot),
-    .pready_o    (pready),
-    .prdata_o    (prdata),
-    .pslverr_o   (pslverr)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ready_o     (ready_o),
+      .lookup_req_i(lookup_req),
+      .lookup_rsp_o(lookup_rsp),
+      .wb_req_i    (wb_req),
+      .mispredict_o(mispredict),
+      .commit_req_i(commit_req),
+      .flush_req_i (flush_req),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pwdata_i    (pwdata),
+      .pstrb_i     (pstrb),
+      .pprot_i     (pprot),
+      .pready_o    (pready),
+      .prdata_o    (prdata),
+      .pslverr_o   (pslverr)
   );
 
   // Environment
@@ -88,7 +88,7 @@ module tb_top;
     pprot <= in.pprot;
   endtask
 
-  function automatic tb_outputs_t sample();
+  function automatic tb_outputs_t sample ();
     tb_outputs_t out;
     out.ready = ready_o;
     out.rsp = lookup_rsp;
@@ -120,15 +120,17 @@ module tb_top;
       else apb.abort();
       drive(in);
       #(SampleDelay);
-      out = sample();
+      out = sample ();
       model.step(in, out);
       if (in.rst_n) apb.observe(in, out, cycle);
-      last_in = in;
+      last_in  = in;
       last_out = out;
       cycle++;
-      if (cycle % 2000 == 0) $display("[%0d] progress: %0d checks, %0d errors", cycle, sb.checks, sb.errors);
+      if (cycle % 2000 == 0)
+        $display("[%0d] progress: %0d checks, %0d errors", cycle, sb.checks, sb.errors);
       if (cycle >= budget && !test_done) begin
-        sb.error($sformatf("watchdog: test %s did not finish within %0d cycles", test_name, budget));
+        sb.error($sformatf("watchdog: test %s did not finish within %0d cycles", test_name, budget
+                 ));
         finish_test();
       end
       ->cycle_end;
@@ -137,8 +139,8 @@ module tb_top;
 
   function automatic void assertion_failed(string text, int index = -1);
     test_failures++;
-    $display("ERROR cycle %0d: assertion: %s%s", cycle, text,
-             index >= 0 ? $sformatf(" (%0d)", index) : "");
+    $display("ERROR cycle %0d: assertion: %s%s", cycle, text, index >= 0 ? $sformatf
+             (" (%0d)", index) : "");
   endfunction
 
   task automatic wait_cycles(int count);
@@ -152,7 +154,7 @@ module tb_top;
     tb_apb_result_t result;
     id = apb.push(0, address[ApbAddrBits-1:0], 0, 0, prot);
     while (!apb.take_result(id, result)) @(cycle_end);
-    data = result.data;
+    data  = result.data;
     error = result.error;
   endtask
 
@@ -210,7 +212,9 @@ module tb_top;
     do begin
       reg_read(KeyRegStatus, status);
       tries++;
-    end while (((status & reg_key(KeyStatusSharingEffective)) != 0) != sharing && tries < 400);
+    end while (((status & reg_key(
+        KeyStatusSharingEffective
+    )) != 0) != sharing && tries < 400);
     sb.check(tries < 400, "STATUS.SHARING_EFFECTIVE never reached the requested mode");
   endtask
 
@@ -249,15 +253,18 @@ module tb_top;
       for (int i = 0; i < NumCounters; i++) begin
         counter_read(t, i, value);
         model.counter_range(t, i, low, high);
-        sb.check(value >= low && value <= high,
-                 $sformatf("thread %0d counter %0d: %0d, model expects %0d..%0d", t, i, value, low, high));
+        sb.check(value >= low && value <= high, $sformatf(
+                 "thread %0d counter %0d: %0d, model expects %0d..%0d", t, i, value, low, high));
         if (i inside {CntDropQueueFull, CntDropStale, CntDropSuppressed, CntRefusals, CntTrained})
           outcomes += value;
       end
       if (!model.counters_cleared)
-        sb.check(outcomes == model.updates_pushed[t],
-                 $sformatf("thread %0d: queue-full, stale, suppressed, refused and trained updates add up to %0d, %0d updates were committed",
-                           t, outcomes, model.updates_pushed[t]));
+        sb.check(outcomes == model.updates_pushed[t], $sformatf(
+                 "thread %0d: queue-full, stale, suppressed, refused and trained updates add up to %0d, %0d updates were committed",
+                 t,
+                 outcomes,
+                 model.updates_pushed[t]
+                 ));
     end
   endtask
 
@@ -268,13 +275,36 @@ module tb_top;
     reg_read(KeyRegOcc1, data);
   endtask
 
+  function automatic string percent(longint part, longint whole);
+    if (whole == 0) return "n/a";
+    return $sformatf("%0.1f%%", 100.0 * real'(part) / real'(whole));
+  endfunction
+
   task automatic finish_test();
     test_done = 1;
-    $display("SUMMARY test %s seed %0d: %0d cycles, %0d checks, %0d errors (%0d isolation), responses %0d, table checks exact %0d loose %0d, predictions t0 %0d t1 %0d, possible queue-full drops t0 %0d t1 %0d",
-             test_name, seed, cycle, sb.checks, sb.errors + test_failures, sb.isolation_errors,
-             model.stat_responses, model.stat_exact_checks, model.stat_loose_checks,
-             model.stat_predictions[0], model.stat_predictions[1], model.stat_maybe_drops[0],
-             model.stat_maybe_drops[1]);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (model.unsettled_drops[t].size() > 0)
+        $display(
+            "NOTE thread %0d: %0d possible queue-full drops were never settled, %0d mismatches held on them are not counted",
+            t,
+            model.unsettled_drops[t].size(),
+            model.held_errors[t].size()
+        );
+    end
+    $display(
+        "SUMMARY test %s seed %0d: %0d cycles, %0d checks, %0d errors (%0d isolation), responses %0d, predictions t0 %0d t1 %0d",
+        test_name, seed, cycle, sb.checks, sb.errors + test_failures, sb.isolation_errors,
+        model.stat_responses, model.stat_predictions[0], model.stat_predictions[1]);
+    $display(
+        "SUMMARY table checks: exact %0d loose %0d (%s exact); thread 0 exact %0d loose %0d (%s); thread 1 exact %0d loose %0d (%s); possible queue-full drops t0 %0d (%0d settled as none) t1 %0d (%0d settled as none)",
+        model.stat_exact_checks, model.stat_loose_checks, percent(
+        model.stat_exact_checks, model.stat_exact_checks + model.stat_loose_checks),
+        model.stat_exact_by_thread[0], model.stat_loose_by_thread[0], percent(
+        model.stat_exact_by_thread[0], model.stat_exact_by_thread[0] + model.stat_loose_by_thread[0]
+        ), model.stat_exact_by_thread[1], model.stat_loose_by_thread[1], percent(
+        model.stat_exact_by_thread[1], model.stat_exact_by_thread[1] + model.stat_loose_by_thread[1]
+        ), model.stat_maybe_drops[0], model.stat_drops_settled[0], model.stat_maybe_drops[1],
+        model.stat_drops_settled[1]);
     if (sb.errors + test_failures == 0) $display("RESULT PASS %s %0d", test_name, seed);
     else $display("RESULT FAIL %s %0d: %s", test_name, seed, sb.first_error);
     $finish;
@@ -288,6 +318,8 @@ module tb_top;
   endtask
 
   `include "hlv_tests.svh"
+  `include "hlv_tests_ctx.svh"
+  `include "hlv_tests_train.svh"
 
   // Test selection
   initial begin

@@ -29,8 +29,8 @@ task automatic register_checks();
   bit error;
   int bad_addresses[$] = '{'h018, 'h01C, 'h038, 'h040, 'h0FC, 'h198, 'h1FC, 'h298, 'h300, 'hFFC};
   reg_read(KeyRegId, data);
-  test_check(data == reg_key(KeyIdValue), $sformatf("ID 0x%08h, header says 0x%08h", data,
-                                                    reg_key(KeyIdValue)));
+  test_check(data == reg_key(KeyIdValue), $sformatf(
+             "ID 0x%08h, header says 0x%08h", data, reg_key(KeyIdValue)));
   reg_read(KeyRegCaps, data);
   test_check(data == reg_key(KeyCapsReset), $sformatf("CAPS reset 0x%08h", data));
   reg_read(KeyRegWalkMaskLo, data);
@@ -104,8 +104,37 @@ task automatic test_smoke();
   core.lookup_percent = 30;
   wait_cycles(1500);
   $display("[%0d] smoke: %0d predictions seen", cycle, core.predicted_seen[0]);
-  test_check(core.predicted_seen[0] > 0, "no load was predicted after 1500 cycles of constant values");
+  test_check(core.predicted_seen[0] > 0,
+             "no load was predicted after 1500 cycles of constant values");
   register_checks();
+endtask
+
+// Read DROP_QUEUE_FULL of both threads at a quiet point, so the model settles possible drops
+task automatic settle_drops();
+  bit [31:0] data;
+  bit error;
+  wait_cycles(6);
+  for (int t = 0; t < NumThreads; t++) begin
+    apb_read(hlv_regs_counter_offset(t, counter_key_index(CntDropQueueFull), 0), data, error);
+    test_check(!error && model.unsettled_drops[t].size() == 0, $sformatf(
+               "thread %0d: possible queue-full drops still unsettled", t));
+  end
+endtask
+
+// Read DROP_QUEUE_FULL of both threads in the background, so the model settles possible drops
+bit drop_watch_on;
+
+task automatic watch_drops();
+  bit [31:0] data;
+  bit error;
+  drop_watch_on = 1;
+  fork
+    while (drop_watch_on) begin
+      for (int t = 0; t < NumThreads; t++)
+      apb_read(hlv_regs_counter_offset(t, counter_key_index(CntDropQueueFull), 0), data, error);
+      wait_cycles(6);
+    end
+  join_none
 endtask
 
 task automatic run_random(bit sharing, int cycles, bit reset_midway);
@@ -117,6 +146,7 @@ task automatic run_random(bit sharing, int cycles, bit reset_midway);
   core.domain_pool[1] = '{1, 3};
   core.domain_change_percent = 1;
   start_block(sharing);
+  watch_drops();
   for (int part = 0; part < 4; part++) begin
     wait_cycles(cycles / 4);
     $display("[%0d] %s: part %0d of 4, lookups t0 %0d t1 %0d, predictions t0 %0d t1 %0d", cycle,
@@ -124,10 +154,13 @@ task automatic run_random(bit sharing, int cycles, bit reset_midway);
              core.predicted_seen[0], core.predicted_seen[1]);
     if (reset_midway && part == 1) begin
       $display("[%0d] %s: reset under traffic", cycle, test_name);
+      drop_watch_on = 0;
       reset_block(3);
       start_block(sharing);
+      watch_drops();
     end
   end
+  drop_watch_on = 0;
 endtask
 
 // Three same-thread lookups every cycle while the thread trains
@@ -151,10 +184,11 @@ task automatic test_f3();
   wait_cycles(3000);
   counter_read(0, CntTrained, trained_end);
   counter_read(0, CntCommitted, committed_end);
-  $display("[%0d] f3: thread 0 trained %0d updates and committed %0d loads in %0d cycles: %0.3f training writes per cycle, %0.3f commits per cycle",
-           cycle, trained_end - trained_start, committed_end - committed_start, cycle - start_cycle,
-           real'(trained_end - trained_start) / real'(cycle - start_cycle),
-           real'(committed_end - committed_start) / real'(cycle - start_cycle));
+  $display(
+      "[%0d] f3: thread 0 trained %0d updates and committed %0d loads in %0d cycles: %0.3f training writes per cycle, %0.3f commits per cycle",
+      cycle, trained_end - trained_start, committed_end - committed_start, cycle - start_cycle,
+      real'(trained_end - trained_start) / real'(cycle - start_cycle),
+      real'(committed_end - committed_start) / real'(cycle - start_cycle));
 endtask
 
 // Both threads look up one PC in one cycle in shared mode
@@ -185,7 +219,8 @@ task automatic test_f4();
   wait_cycles(60);
   core.lookups_on = 0;
   wait_cycles(WriteMax + 40);
-  $display("[%0d] f4: both lines allocated, both threads now look up pc 0x%0h in every cycle", cycle, pc);
+  $display("[%0d] f4: both lines allocated, both threads now look up pc 0x%0h in every cycle",
+           cycle, pc);
 
   // Same PC, same cycle: port 0 thread 0, port 1 thread 1, port 2 alternating
   for (int i = 0; i < 1500; i++) begin
@@ -194,19 +229,27 @@ task automatic test_f4();
       t = p < 2 ? p : i % 2;
       if (core.inflight(t) >= 60) continue;
       core.forced_lookup_valid[p] = 1;
-      core.forced_lookup[p] = '{valid: 1, thread: t[0], domain: 5, pc: pc,
-                                 rob_id: core.next_rob_id[t] + (p == 2 ? 1 : 0)};
+      core.forced_lookup[p] = '{
+          valid: 1,
+          thread: t[0],
+          domain: 5,
+          pc: pc,
+          rob_id: core.next_rob_id[t] + (p == 2 ? 1 : 0)
+      };
       core.forced_value[t] = value[t];
     end
     @(cycle_end);
   end
   core.lookups_on = 0;
-  $display("[%0d] f4: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0], core.predicted_seen[1]);
+  $display("[%0d] f4: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0],
+           core.predicted_seen[1]);
   test_check(core.predicted_seen[0] > 0 && core.predicted_seen[1] > 0,
              "f4: a thread was never predicted");
-  test_check(core.wrong_value_seen[0] == 0 && core.wrong_value_seen[1] == 0,
-             $sformatf("f4: predictions of the other thread's value: t0 %0d t1 %0d",
-                       core.wrong_value_seen[0], core.wrong_value_seen[1]));
+  test_check(core.wrong_value_seen[0] == 0 && core.wrong_value_seen[1] == 0, $sformatf(
+             "f4: predictions of the other thread's value: t0 %0d t1 %0d",
+             core.wrong_value_seen[0],
+             core.wrong_value_seen[1]
+             ));
 endtask
 
 // Reset with predicted loads in flight
@@ -224,8 +267,10 @@ task automatic test_f9();
   core.wb_percent = 10;
   start_block(0);
   wait_cycles(2500);
-  $display("[%0d] f9: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0], core.predicted_seen[1]);
-  test_check(core.predicted_seen[0] + core.predicted_seen[1] > 0, "f9: no prediction before the reset");
+  $display("[%0d] f9: predictions t0 %0d t1 %0d", cycle, core.predicted_seen[0],
+           core.predicted_seen[1]);
+  test_check(core.predicted_seen[0] + core.predicted_seen[1] > 0,
+             "f9: no prediction before the reset");
 
   // Find a predicted load that has not written back
   found = 0;
@@ -234,7 +279,7 @@ task automatic test_f9();
       if (!found && core.rob[t][i].predicted && core.rob[t][i].wb_count == 0) begin
         victim = core.rob[t][i];
         thread = t;
-        found = 1;
+        found  = 1;
       end
   test_check(found, "f9: no predicted load in flight at the reset");
   core.wb_percent = 0;
@@ -243,15 +288,30 @@ task automatic test_f9();
 
   // First ready cycle: a lookup, a stale consumed writeback, a stale commit, an APB read
   core.forced_lookup_valid[0] = 1;
-  core.forced_lookup[0] = '{valid: 1, thread: 0, domain: 0, pc: 64'h0000_0000_8000_1000,
-                             rob_id: core.next_rob_id[0]};
+  core.forced_lookup[0] = '{
+      valid: 1,
+      thread: 0,
+      domain: 0,
+      pc: 64'h0000_0000_8000_1000,
+      rob_id: core.next_rob_id[0]
+  };
   if (found) begin
     core.forced_wb_valid[0] = 1;
-    core.forced_wb[0] = '{valid: 1, thread: thread[0], vpq_idx: victim.vpq_idx,
-                          rob_id: victim.rob_id, consumed: 1, value: ~victim.pred_value};
+    core.forced_wb[0] = '{
+        valid: 1,
+        thread: thread[0],
+        vpq_idx: victim.vpq_idx,
+        rob_id: victim.rob_id,
+        consumed: 1,
+        value: ~victim.pred_value
+    };
     core.forced_commit_valid[0] = 1;
-    core.forced_commit[0] = '{valid: 1, thread: thread[0], vpq_idx: victim.vpq_idx,
-                              rob_id: victim.rob_id};
+    core.forced_commit[0] = '{
+        valid: 1,
+        thread: thread[0],
+        vpq_idx: victim.vpq_idx,
+        rob_id: victim.rob_id
+    };
   end
   apb_read(reg_key(KeyRegId), data, error);
   test_check(!error && data == reg_key(KeyIdValue), "f9: APB read in the first cycle after reset");
@@ -270,9 +330,13 @@ endtask
 
 // A one-load loop that commits every cycle, then a reallocation under a lookup
 task automatic test_f11();
-  longint drops;
-  longint trained;
-  longint committed;
+  longint value[NumCounters];
+  longint committed_start;
+  longint lookups_at_confidence;
+  longint predictions_at_confidence;
+  longint loose_start;
+  longint window_start;
+  bit confident;
   bit [63:0] hot_pc;
   hot_pc = 64'h0000_0000_0001_2344;
   core.add_load(0, hot_pc, PatternConstant, 64'h5555_aaaa_0000_1111, 0, 0);
@@ -285,51 +349,189 @@ task automatic test_f11();
   core.commit_width = 1;
   core.lookup_percent = 100;
   start_block(0);
-  wait_cycles(2000);
-  counter_read(0, CntDropQueueFull, drops);
-  counter_read(0, CntTrained, trained);
-  counter_read(0, CntCommitted, committed);
-  $display("[%0d] f11: hot load committed %0d, trained %0d, queue-full drops %0d, predicted %0d of %0d lookups",
-           cycle, committed, trained, drops, core.predicted_seen[0], core.lookups_sent[0]);
-  $display("[%0d] f11: hot load reasons: bank conflict %0d, tag miss %0d, low confidence %0d",
-           cycle, model.cnt_lo[0][CntRsnBase+5], model.cnt_lo[0][CntRsnBase+6],
-           model.cnt_lo[0][CntRsnBase+7]);
-  test_check(drops == 0, "f11: the hot load lost training updates to a full queue");
-  test_check(core.predicted_seen[0] > 0, "f11: the hot load was never predicted");
+
+  // Run the loop and note when the load first predicts
+  committed_start = core.commits_sent;
+  window_start = cycle;
+  loose_start = model.stat_loose_by_thread[0];
+  confident = 0;
+  repeat (2000) begin
+    @(cycle_end);
+    if (!confident && core.predicted_seen[0] > 0) begin
+      confident = 1;
+      lookups_at_confidence = model.cnt_lo[0][CntLookups];
+      predictions_at_confidence = model.cnt_lo[0][CntPredictions];
+    end
+  end
+  $display("[%0d] f11: hot load committed %0d times in %0d cycles, predicted %0d of %0d lookups",
+           cycle, core.commits_sent - committed_start, cycle - window_start,
+           core.predicted_seen[0], core.lookups_sent[0]);
+  test_check(core.commits_sent - committed_start >= (cycle - window_start) * 9 / 10,
+             "f11: the hot load did not commit in at least 90% of the cycles");
+  test_check(confident, "f11: the hot load was never predicted");
+  test_check(
+      confident && model.cnt_lo[0][CntLookups] - lookups_at_confidence ==
+             model.cnt_lo[0][CntPredictions] - predictions_at_confidence,
+      $sformatf(
+      "f11: %0d lookups of the hot load went unpredicted after it was first predicted",
+      (model.cnt_lo[0][CntLookups] - lookups_at_confidence) -
+                       (model.cnt_lo[0][CntPredictions] - predictions_at_confidence)
+      ));
+  test_check(model.stat_loose_by_thread[0] == loose_start,
+             "f11: the model could not check every response of the hot load exactly");
+
+  // Every update written: read the counters once training has drained
   drain();
+  foreach (value[i]) counter_read(0, i, value[i]);
+  $display(
+      "[%0d] f11: committed %0d, trained %0d, drops queue full %0d stale %0d suppressed %0d protocol %0d, refusals %0d",
+      cycle, value[CntCommitted], value[CntTrained], value[CntDropQueueFull], value[CntDropStale],
+      value[CntDropSuppressed], value[CntDropProtocol], value[CntRefusals]);
+  test_check(value[CntTrained] == value[CntCommitted] && value[CntCommitted] > 0,
+             "f11: TRAINED differs from COMMITTED");
+  test_check(
+      value[CntDropQueueFull] + value[CntDropStale] + value[CntDropSuppressed] +
+             value[CntDropProtocol] + value[CntRefusals] == 0,
+      "f11: the hot load lost training updates");
   core.port_mask = '1;
   core.commit_width = NumCommitPorts;
+  f11_reallocation();
+endtask
 
-  // Shared mode: thread 0 fills one set, thread 1 reallocates way 0 under thread 0's lookups
+// Shared mode: thread 1 reallocates the way under thread 0's lookups of every cycle
+task automatic f11_reallocation();
+  bit [63:0] base;
+  bit [63:0] victim_pc;
+  bit [63:0] thread1_pc;
+  bit [7:0] set;
+  int victim;
+  int first_miss;
+  int last_hit;
+  int responses;
+  int outcome[$];
+  bit [RobIdBits-1:0] first_rob_id;
+  tb_rob_entry_t load;
+  base = 64'h0000_0000_0000_0300;
+  set  = pc_set(base);
   set_mode(1, 0, 1, 1);
   wait_sharing_effective(1);
   reg_write(KeyRegCaps, 32'h0000_0404);
+
+  // Thread 0 fills all four ways of one set
   core.loads[0].delete();
-  for (int i = 0; i < 4; i++)
-    core.add_load(0, 64'h0000_0000_0000_0300 + (64'(i + 1) << 20), PatternConstant,
-                  64'h1000 + i, 0, 0);
+  for (int i = 0; i < NumWays; i++)
+    core.add_load(0, base + (64'(i + 1) << 20), PatternConstant, 64'h1000 + i, 0, 0);
+  core.thread_percent = '{100, 0};
+  core.port_mask = 3'b001;
   core.lookups_on = 1;
-  core.lookup_percent = 50;
+  core.lookup_percent = 25;
   wait_cycles(1200);
   core.lookups_on = 0;
-  wait_cycles(WriteMax + 40);
-  $display("[%0d] f11: set of pc 0x%0h filled by thread 0, thread 1 reallocates", cycle,
-           core.loads[0][0].pc);
-  core.loads[1].delete();
-  core.add_load(1, 64'h0000_0000_0000_0300 + (64'h9 << 20), PatternConstant, 64'h7777, 0, 0);
-  core.thread_percent = '{0, 100};
-  core.lookups_on = 1;
-  core.lookup_percent = 100;
-  wait_cycles(1);
-  core.lookups_on = 0;
+  drain();
+  settle_drops();
+  test_check(model.exact[0] && !model.set_ambiguous[set],
+             "f11: the model lost track of thread 0's table while filling the set");
 
-  // Thread 0 looks up the first line in every cycle around the reallocation
-  core.loads[0] = '{core.loads[0][0]};
-  core.thread_percent = '{100, 0};
-  core.lookups_on = 1;
-  core.lookup_percent = 34;
-  wait_cycles(40);
-  core.lookups_on = 0;
+  // Victim of thread 1's allocation by the replacement rule
+  victim = -1;
+  for (int w = 0; w < NumWays && victim < 0; w++) if (!model.lines[set][w].valid) victim = w;
+  for (int w = 0; w < NumWays && victim < 0; w++) if (!model.nru[set][w]) victim = w;
+  if (victim < 0) victim = 0;
+  victim_pc = 0;
+  foreach (core.loads[0][i])
+    if (model.lines[set][victim].valid && model.lines[set][victim].owner == 0 && pc_tag(
+            core.loads[0][i].pc
+        ) == model.lines[set][victim].tag)
+      victim_pc = core.loads[0][i].pc;
+  test_check(victim_pc != 0, $sformatf(
+             "f11: way %0d of set %0d holds none of thread 0's lines", victim, set));
+  thread1_pc = base + (64'h9 << 20);
+  $display("[%0d] f11: thread 0 holds set %0d, thread 1 will reallocate way %0d (pc 0x%0h)", cycle,
+           set, victim, victim_pc);
+
+  // Thread 1 misses once, writes back and commits by hand; thread 0 looks up every cycle and
+  // never commits, so only thread 1 trains the set
+  core.wb_on = 0;
+  core.commit_on = 0;
+  core.forced_value[0] = 64'h1000 + victim;
+  core.forced_value[1] = 64'h7777;
+  first_rob_id = core.next_rob_id[0];
+  for (int i = 0; i < 30; i++) begin
+    core.forced_lookup_valid[1] = 1;
+    core.forced_lookup[1] = '{
+        valid: 1,
+        thread: 0,
+        domain: 0,
+        pc: victim_pc,
+        rob_id: core.next_rob_id[0]
+    };
+    if (i == 0) begin
+      core.forced_lookup_valid[0] = 1;
+      core.forced_lookup[0] = '{
+          valid: 1,
+          thread: 1,
+          domain: 1,
+          pc: thread1_pc,
+          rob_id: core.next_rob_id[1]
+      };
+      core.domain[1] = 1;
+    end
+    if (i == 4 || i == 5) begin
+      load = core.rob[1][$];
+      test_check(load.has_entry, "f11: thread 1's lookup got no VPQ entry");
+      if (i == 4) begin
+        core.forced_wb_valid[0] = 1;
+        core.forced_wb[0] = '{
+            valid: 1,
+            thread: 1,
+            vpq_idx: load.vpq_idx,
+            rob_id: load.rob_id,
+            consumed: 0,
+            value: 64'h7777 ^ (64'h1 << 56)
+        };
+      end else begin
+        core.forced_commit_valid[0] = 1;
+        core.forced_commit[0] = '{
+            valid: 1,
+            thread: 1,
+            vpq_idx: load.vpq_idx,
+            rob_id: load.rob_id
+        };
+      end
+    end
+    @(cycle_end);
+    if (i >= 3) outcome.push_back(last_out.rsp[1].valid ? int'(last_out.rsp[1].reason) : -1);
+  end
+  repeat (3) begin
+    @(cycle_end);
+    outcome.push_back(last_out.rsp[1].valid ? int'(last_out.rsp[1].reason) : -1);
+  end
+
+  // Hits up to the write, misses after it, with a lookup in every cycle
+  last_hit   = -1;
+  first_miss = -1;
+  responses  = 0;
+  foreach (outcome[i]) begin
+    if (outcome[i] >= 0) responses++;
+    if (outcome[i] inside {int'(ReasonPredicted), int'(ReasonLowConf)}) last_hit = i;
+    if (outcome[i] == int'(ReasonTagMiss) && first_miss < 0) first_miss = i;
+  end
+  $display(
+      "[%0d] f11: %0d responses of thread 0, last hit %0d, first miss %0d (cycles after the first)",
+      cycle, responses, last_hit, first_miss);
+  test_check(responses == outcome.size(), "f11: thread 0 missed a response in the window");
+  test_check(last_hit >= 0 && first_miss == last_hit + 1,
+             "f11: thread 0's lookups did not go from hit to miss exactly once");
+  settle_drops();
+  test_check(!model.set_ambiguous[set] && model.exact[0] && model.exact[1],
+             "f11: the model could not check the lookups around the reallocation exactly");
+
+  // Free thread 0's entries without training
+  core.forced_flush_valid[0] = 1;
+  core.forced_flush[0] = '{valid: 1, rob_id: first_rob_id};
+  @(cycle_end);
+  core.wb_on = 1;
+  core.commit_on = 1;
 endtask
 
 task automatic test_flush_writeback_same_cycle();
@@ -367,6 +569,10 @@ task automatic run_test(string name);
     "flush_writeback_same_cycle": test_flush_writeback_same_cycle();
     "protocol_errors": test_protocol_errors();
     default: begin
+      bit found;
+      run_ctx_test(name, found);
+      if (!found) run_train_test(name, found);
+      if (found) return;
       test_check(0, $sformatf("unknown test %s", name));
       finish_test();
     end
