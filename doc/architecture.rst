@@ -180,6 +180,16 @@ reads copy ``set[0]``.
    * - S4
      - ``counter_write_o``, the same row into every copy
 
+A thread lane's request carries ``read``, ``tag`` and ``domain``. It drives
+``read`` low when its head follows the lane's previous update (same set, tag,
+domain and sharing mode, halves among those read, issued in the cycle
+before). Such a follower starts its S1 view from its predecessor's words and
+its S2 values from its predecessor's S3 register. ``lane_ride_i`` is high
+with the grant when the update shares the reads of a winning lookup group.
+A riding or following update drives no value read in S1. A riding update
+takes, in S2, the data of the value port that the group's leader read in C1,
+which is its own line, or its line comes from a forwarded write.
+
 Each lane has its own counter arrays (thread lanes) or none (walk), so
 counter forwarding stays within a lane. Line forwarding crosses lanes,
 because two threads can write one set in shared mode and the walk writes

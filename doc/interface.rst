@@ -425,8 +425,11 @@ every cycle therefore trains every cycle while its lookups keep the read
 port.
 
 The oldest update of a thread becomes urgent when it has been the oldest for
-8 cycles without issuing, or when the thread's queue holds 12 or more
-updates. Priorities for a read port
+8 cycles without issuing, or when the thread's 16-entry queue (not counting
+the input stage) holds 12 or more updates. A suppressed oldest update is
+dropped in a cycle in which its thread issues nothing, one per cycle, and
+frees its queue entry in that cycle. An update that is stopped for more than
+one reason is counted once, under the first of them in pipeline order. Priorities for a read port
 of thread *T*, highest first:
 
 #. an urgent walk operation that uses thread *T*'s port,
@@ -501,7 +504,8 @@ The candidate ways of an allocation are:
 If there is no candidate (a cap of 0), the allocation is refused and counted
 as ``REFUSALS``. Otherwise the victim is the lowest invalid candidate, then
 the lowest candidate whose NRU bit is clear, then the lowest candidate.
-Every update that finds its line or allocates one sets that way's NRU bit,
+NRU bits are clear after reset. Every update that finds its line or
+allocates one sets that way's NRU bit,
 one cycle after it issues, even if an invalidation later stops its write.
 If the bits of all of the thread's allowed ways (its two ways in partitioned
 mode, all four in shared mode) would then be set, those other than the
@@ -564,7 +568,8 @@ Writing a domain number to ``INVAL`` adds it to the pending mask. When no walk
 runs, the pending mask (with a queued partition request) becomes the walk's
 mask in the next cycle and the pending mask clears. A walk visits sets 0 to
 255 in order and invalidates every valid line whose domain is in its mask,
-and, for a partition walk, every line outside its owner's ways. Occupancy
+and, for a partition walk, every line outside its owner's ways. It clears the
+valid bit and keeps the rest of the line, including its generation. Occupancy
 counts follow. Lookups continue during the walk.
 
 From the cycle after the ``INVAL`` write (cycle *a*) until the walk of that
