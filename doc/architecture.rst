@@ -135,10 +135,20 @@ granted only if every resource it needs is free, after which those
 resources are taken:
 
 #. the walk lane, if urgent;
-#. the two thread lanes, if urgent, the round-robin favourite first;
-#. lookup groups of thread 0, then of thread 1, in port order;
-#. the two thread lanes, if not urgent, the round-robin favourite first;
+#. lookup groups, in port order, against the urgent walk only;
+#. thread lanes that share the reads of a lookup group that won in step 2
+   (same copy, bank, row, tag and domain, with the lane's halves among the
+   group's), together with urgent thread lanes, the round-robin favourite
+   first on write slots. A sharing lane takes only write slots;
+#. lookup groups again, against the read ports taken in step 3 by an urgent
+   lane of their thread that does not share;
+#. thread lanes that are neither urgent nor sharing, the favourite first;
 #. the walk lane, if not urgent.
+
+Step 4 only changes the groups of a thread whose urgent lane took ports,
+because each thread reads its own copy. Putting sharing and urgent lanes in
+one class keeps the bound of the specification: an urgent update loses to
+the other thread's sharing update at most once.
 
 Lookups of one thread never take the other thread's copy, so step 3 orders
 only lookups of one thread against each other. Lookups need no write slot.

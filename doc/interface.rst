@@ -413,8 +413,9 @@ update whose lookup matched a line, and both halves otherwise. Only one
 training or walk operation is issued per half-bank per cycle.
 
 An update shares the reads of a lookup group of its thread that wins its
-read ports in the same cycle when the two have the same set, tag, domain and
-halves. It then needs only the write ports. A lookup and an update of one
+read ports in the same cycle when the two have the same set, tag and domain
+and the group reads every half that the update needs. It then needs only the
+write ports. A lookup and an update of one
 load in the same cycle therefore never conflict.
 
 An update with the same set, tag, domain and sharing mode as the previous

@@ -44,7 +44,6 @@ module hlv_lookup
   localparam int unsigned BankBits = Cfg.BankBits;
   localparam int unsigned NumReadPorts = NumReadCopies * NumHalfBanks;
   localparam int unsigned WayBits = $clog2(NumWays);
-  localparam int unsigned LaneBits = $clog2(NumLanes);
 
   typedef logic [NumReadPorts-1:0] read_mask_t;
   typedef logic [NumHalfBanks-1:0] write_mask_t;
@@ -173,16 +172,10 @@ module hlv_lookup
   logic                                                 favourite_q;
   read_mask_t  [      NumLanes-1:0]                     lane_read_need;
   write_mask_t [      NumLanes-1:0]                     lane_write_need;
-  read_mask_t                                           urgent_read_taken;
-  read_mask_t                                           read_taken;
-  write_mask_t                                          write_taken;
-  logic        [      NumLanes-1:0]                     lane_grant;
-  logic        [NumLookupPorts-1:0]                     lookup_blocked;
-  logic        [NumLookupPorts-1:0]                     leader_grant_c0;
-  logic        [NumLookupPorts-1:0]                     group_grant_c0;
   logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] identical;
   logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
-  logic        [    NumThreads-1:0][      LaneBits-1:0] thread_lane_order;
+  logic        [    NumThreads-1:0][NumLookupPorts-1:0] lane_matches;
+  logic                                                 lanes_write_clash;
 
   // Decode the ports and slots each lane needs
   always_comb begin
@@ -197,8 +190,7 @@ module hlv_lookup
         lane_write_need[lane] = write_mask(bank_t'(lane_req_i[lane].bank), lane_req_i[lane].halves);
       end
     end
-    thread_lane_order[0] = LaneBits'(favourite_q);
-    thread_lane_order[1] = LaneBits'(!favourite_q);
+    lanes_write_clash = |(lane_write_need[0] & lane_write_need[1]);
   end
 
   // Compare lookup pairs ahead of the VPQ grant
@@ -213,47 +205,139 @@ module hlv_lookup
     end
   end
 
+  // Compare every thread lane with every lookup of its thread, ahead of the
+  // VPQ grant. A match needs exactly the lookup's ports and row.
   always_comb begin
-    read_taken  = '0;
-    write_taken = '0;
-    lane_grant  = '0;
-
-    // Grant an urgent walk operation
-    if (lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent) begin
-      lane_grant[WalkLane] = 1'b1;
-      read_taken = lane_read_need[WalkLane];
-      write_taken = lane_write_need[WalkLane];
-    end
-
-    // Grant urgent thread lanes, favourite first
-    for (int unsigned i = 0; i < NumThreads; i++) begin
-      if (lane_req_i[thread_lane_order[i]].valid && lane_req_i[thread_lane_order[i]].urgent &&
-          !(|(lane_read_need[thread_lane_order[i]] & read_taken)) &&
-          !(|(lane_write_need[thread_lane_order[i]] & write_taken))) begin
-        lane_grant[thread_lane_order[i]] = 1'b1;
-        read_taken |= lane_read_need[thread_lane_order[i]];
-        write_taken |= lane_write_need[thread_lane_order[i]];
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        lane_matches[lane][p] = lane_req_i[lane].valid && lane_req_i[lane].read &&
+            lane_req_i[lane].copy == 1'(lane) && lookup_req_i[p].thread == 1'(lane) &&
+            bank_t'(lane_req_i[lane].bank) == bank_c0[p] &&
+            row_t'(lane_req_i[lane].row) == row_c0[p] &&
+            (lane_req_i[lane].halves & ~halves_c0[p]) == '0 &&
+            lane_req_i[lane].tag == tag_c0[p] &&
+            lane_req_i[lane].domain == lookup_req_i[p].domain;
       end
     end
-    urgent_read_taken = read_taken;
+  end
 
-    // Grant lookup groups in port order. Lookups of different threads use
-    // different copies, so port order gives the same result as thread order.
-    // A later member of a group needs the same ports as its first member, so
-    // it never wins them itself and joins the first member's grant instead.
+  logic                             walk_urgent;
+  read_mask_t                       walk_read_taken;
+  write_mask_t                      walk_write_taken;
+  logic        [NumLookupPorts-1:0] leader_alone_c0;
+  logic        [NumLookupPorts-1:0] leader_behind_lane_c0;
+  read_mask_t                       lookup_read_alone;
+  logic        [    NumThreads-1:0] lane_shares;
+  logic        [    NumThreads-1:0] lane_high;
+  logic        [    NumThreads-1:0] lane_high_free;
+  logic        [    NumThreads-1:0] lane_high_grant;
+  logic        [    NumThreads-1:0] lane_low;
+  logic        [    NumThreads-1:0] lane_low_free;
+  logic        [    NumThreads-1:0] lane_low_grant;
+  logic        [      NumLanes-1:0] lane_grant;
+  logic        [      NumLanes-1:0] lane_ride;
+  logic        [      NumLanes-1:0] lane_read_grant;
+  logic        [NumLookupPorts-1:0] leader_grant_c0;
+  logic        [NumLookupPorts-1:0] group_grant_c0;
+  read_mask_t                       read_taken;
+  write_mask_t                      write_taken;
+
+  // Lanes and lookups of one thread meet only on that thread's copy, and the
+  // two thread lanes meet only on write slots. The lookup grants are therefore
+  // computed twice in parallel, without and with the own thread lane's reads,
+  // and the lane grants then pick one. This keeps the lane decision off the
+  // serial path of the port-order chain.
+  always_comb begin
+    // Grant an urgent walk operation
+    walk_urgent = lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent;
+    walk_read_taken = walk_urgent ? lane_read_need[WalkLane] : '0;
+    walk_write_taken = walk_urgent ? lane_write_need[WalkLane] : '0;
+
+    // Grant lookup leaders in port order, against the walk alone and against
+    // the walk and their thread lane
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      lookup_blocked[p]  = |(need_c0[p] & urgent_read_taken);
-      leader_grant_c0[p] = admitted_c0[p] && !lookup_blocked[p];
+      leader_alone_c0[p] = admitted_c0[p] && !(|(need_c0[p] & walk_read_taken));
+      leader_behind_lane_c0[p] = admitted_c0[p] &&
+          !(|(need_c0[p] & (walk_read_taken | lane_read_need[lookup_req_i[p].thread])));
       for (int unsigned q = 0; q < p; q++) begin
-        if (leader_grant_c0[q] && overlap[q][p]) begin
-          leader_grant_c0[p] = 1'b0;
+        if (leader_alone_c0[q] && overlap[q][p]) begin
+          leader_alone_c0[p] = 1'b0;
+        end
+        if (leader_behind_lane_c0[q] && overlap[q][p]) begin
+          leader_behind_lane_c0[p] = 1'b0;
         end
       end
+    end
+    lookup_read_alone = '0;
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (leader_alone_c0[p]) begin
+        lookup_read_alone |= need_c0[p];
+      end
+    end
+
+    // Offer the write slots to sharing and urgent thread lanes, favourite first
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      lane_shares[lane] = |(lane_matches[lane] & leader_alone_c0);
+      lane_high[lane] = lane_shares[lane] ||
+          (lane_req_i[lane].valid && lane_req_i[lane].urgent &&
+           !(|(lane_read_need[lane] & walk_read_taken)));
+      lane_high_free[lane] = lane_high[lane] && !(|(lane_write_need[lane] & walk_write_taken));
+    end
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      lane_high_grant[lane] = lane_high_free[lane] &&
+          !(favourite_q != 1'(lane) && lane_high_free[1-lane] && lanes_write_clash);
+    end
+
+    // Settle the lookup grants of each thread
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      if (lane_high_grant[lookup_req_i[p].thread] && !lane_shares[lookup_req_i[p].thread]) begin
+        leader_grant_c0[p] = leader_behind_lane_c0[p];
+      end else begin
+        leader_grant_c0[p] = leader_alone_c0[p];
+      end
+    end
+
+    // Let a later member of a group join its leader's grant. It needs the same
+    // ports, so it never wins them itself.
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       group_grant_c0[p] = leader_grant_c0[p];
       for (int unsigned q = 0; q < p; q++) begin
         if (admitted_c0[p] && leader_grant_c0[q] && identical[q][p]) begin
           group_grant_c0[p] = 1'b1;
         end
+      end
+    end
+
+    // Grant the other thread lanes on what is left, favourite first. A lane
+    // that is not granted ahead of the lookups leaves them their first grants.
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      lane_low[lane] = lane_req_i[lane].valid && !lane_req_i[lane].urgent && !lane_shares[lane] &&
+          !(|(lane_read_need[lane] & (walk_read_taken | lookup_read_alone)));
+      lane_low_free[lane] = lane_low[lane] && !(|(lane_write_need[lane] &
+          (walk_write_taken | (lane_high_grant[1-lane] ? lane_write_need[1-lane] : '0))));
+    end
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      lane_low_grant[lane] = lane_low_free[lane] &&
+          !(favourite_q != 1'(lane) && lane_low_free[1-lane] && lanes_write_clash);
+    end
+
+    // Collect the ports and slots taken so far
+    lane_grant = '0;
+    lane_ride  = '0;
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      lane_grant[lane] = lane_high_grant[lane] || lane_low_grant[lane];
+      lane_ride[lane]  = lane_high_grant[lane] && lane_shares[lane];
+    end
+    lane_grant[WalkLane] = walk_urgent;
+    lane_read_grant = lane_grant & ~lane_ride;
+    read_taken = '0;
+    write_taken = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_read_grant[lane]) begin
+        read_taken |= lane_read_need[lane];
+      end
+      if (lane_grant[lane]) begin
+        write_taken |= lane_write_need[lane];
       end
     end
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
@@ -262,38 +346,29 @@ module hlv_lookup
       end
     end
 
-    // Grant thread lanes that are not urgent, favourite first
-    for (int unsigned i = 0; i < NumThreads; i++) begin
-      if (lane_req_i[thread_lane_order[i]].valid && !lane_req_i[thread_lane_order[i]].urgent &&
-          !(|(lane_read_need[thread_lane_order[i]] & read_taken)) &&
-          !(|(lane_write_need[thread_lane_order[i]] & write_taken))) begin
-        lane_grant[thread_lane_order[i]] = 1'b1;
-        read_taken |= lane_read_need[thread_lane_order[i]];
-        write_taken |= lane_write_need[thread_lane_order[i]];
-      end
-    end
-
     // Grant a walk operation that is not urgent
     if (lane_req_i[WalkLane].valid && !lane_req_i[WalkLane].urgent &&
         !(|(lane_read_need[WalkLane] & read_taken)) &&
         !(|(lane_write_need[WalkLane] & write_taken))) begin
       lane_grant[WalkLane] = 1'b1;
+      lane_read_grant[WalkLane] = 1'b1;
       read_taken |= lane_read_need[WalkLane];
       write_taken |= lane_write_need[WalkLane];
     end
   end
 
   assign lane_grant_o = lane_grant;
-  assign lane_ride_o  = '0;
+  assign lane_ride_o  = lane_ride;
 
-  // Drive the meta read ports from their winners
+  // Drive the meta read ports from their winners. A sharing lane reads on its
+  // lookup's port and adds nothing here.
   always_comb begin
     for (int unsigned c = 0; c < NumReadCopies; c++) begin
       for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
         meta_rd_en_o[c][hb]  = read_taken[c*NumHalfBanks+hb];
         meta_rd_row_o[c][hb] = '0;
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-          if (lane_grant[lane] && lane_read_need[lane][c*NumHalfBanks+hb]) begin
+          if (lane_read_grant[lane] && lane_read_need[lane][c*NumHalfBanks+hb]) begin
             meta_rd_row_o[c][hb] |= row_t'(lane_req_i[lane].row);
           end
         end
@@ -307,11 +382,15 @@ module hlv_lookup
   end
 
   // Pass the favourite on when it wins against a requesting other thread
+  logic [NumThreads-1:0] thread_grant;
+
+  assign thread_grant = lane_grant[NumThreads-1:0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       favourite_q <= 1'b0;
     end else if (lane_req_i[0].valid && lane_req_i[1].valid &&
-                 lane_grant[thread_lane_order[0]] && !lane_grant[thread_lane_order[1]]) begin
+                 thread_grant[favourite_q] && !thread_grant[!favourite_q]) begin
       favourite_q <= !favourite_q;
     end
   end
@@ -678,10 +757,12 @@ module hlv_lookup
     write_claimed = '0;
     value_claimed = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      if (lane_grant[lane]) begin
+      if (lane_grant[lane] && !lane_ride[lane]) begin
         read_port_twice |= |(read_claimed & lane_read_need[lane]);
-        write_slot_twice |= |(write_claimed & lane_write_need[lane]);
         read_claimed |= lane_read_need[lane];
+      end
+      if (lane_grant[lane]) begin
+        write_slot_twice |= |(write_claimed & lane_write_need[lane]);
         write_claimed |= lane_write_need[lane];
       end
     end
@@ -714,10 +795,64 @@ module hlv_lookup
   a_value_port_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !value_port_twice);
 
+  a_read_enable_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_mask_t'(meta_rd_en_o) == read_claimed);
+
+  // Recheck every shared read against the final lookup grants
+  logic [NumThreads-1:0] ride_on_winner;
+  logic [  NumLanes-1:0] lane_ride_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      ride_on_winner[lane] = 1'b0;
+      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+        if (leader_grant_c0[p] && lookup_req_i[p].thread == 1'(lane) &&
+            (lane_read_need[lane] & ~need_c0[p]) == '0 &&
+            row_c0[p] == row_t'(lane_req_i[lane].row) &&
+            tag_c0[p] == lane_req_i[lane].tag &&
+            lookup_req_i[p].domain == lane_req_i[lane].domain) begin
+          ride_on_winner[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_ride_q <= '0;
+    end else begin
+      lane_ride_q <= lane_ride_o;
+    end
+  end
+
+  a_walk_never_rides :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_ride_o[WalkLane]);
+
+  for (genvar lane = 0; lane < NumThreads; lane++) begin : g_thread_lane_assert
+    // The shared-read compare assumes that lane T reads copy T
+    a_thread_lane_own_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_req_i[lane].valid |-> lane_req_i[lane].copy == 1'(lane));
+
+    a_ride_on_winning_lookup :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_ride_o[lane] |-> ride_on_winner[lane]);
+  end
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_assert
     a_lane_grant_requested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_grant_o[lane] |-> lane_req_i[lane].valid);
+
+    a_ride_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_ride_o[lane] |-> lane_grant_o[lane] && lane_req_i[lane].read);
+
+    // A sharing lane takes its values from its lookup's read in S1
+    a_ride_no_value_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_value_read_i[lane].valid |-> !lane_ride_q[lane]);
 
     // A lane reads values only in S1, on a half it was granted in S0
     a_lane_value_read_granted :
