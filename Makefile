@@ -43,7 +43,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk synth
-	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) openroad -no_init -exit \
+	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) openroad -no_init -exit \
 	  $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
 
 workloads:

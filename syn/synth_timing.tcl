@@ -1,18 +1,19 @@
-# Post-synthesis timing of hlv_top
+# Post-synthesis timing of hlv_top at the slow corner
 
 set design $::env(DESIGN_NAME)
-set base results/asap7/$design/base
+set platform $::env(FLOW_HOME)/platforms/asap7
 
-foreach lib [glob objects/asap7/$design/base/lib/*.lib] {
+foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
+                    [glob $platform/lib/NLDM/fakeregfile_*x64.lib]] {
   read_liberty $lib
 }
-read_db $base/1_synth.odb
+read_db results/asap7/$design/base/1_synth.odb
 read_sdc $::env(HLV_ROOT)/syn/constraint.sdc
 
 # Reset recovery is timed after placement, once the reset net is buffered
 set_false_path -from [get_ports rst_ni]
 
-puts "synth: cells [llength [get_cells -hierarchical *]]"
-report_checks -path_delay max -group_path_count 3 -format full_clock_expanded
+puts "synth: instances [llength [get_cells -hierarchical *]]"
+report_checks -path_delay max -group_path_count 5 -fields {fanout}
 report_worst_slack -max
 report_tns

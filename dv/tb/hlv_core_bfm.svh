@@ -27,6 +27,12 @@ typedef struct {
   longint occurrence;
 } tb_load_pc_t;
 
+// Value that the core models write back for a load of a domain. Values differ by domain, so that
+// a prediction across domains is visible
+function automatic bit [63:0] domain_value(bit [DomainBits-1:0] domain, bit [63:0] value);
+  return value ^ (64'(domain) << 56);
+endfunction
+
 localparam int PatternConstant = 0;
 localparam int PatternStrided = 1;
 localparam int PatternRepeating = 2;
@@ -189,8 +195,7 @@ class hlv_core_bfm;
     entry.is_load = 1;
     entry.pc = loads[thread][pos].pc;
     entry.domain = domain[thread];
-    // Values differ by domain, so that a prediction across domains is visible
-    entry.value = pattern_value(loads[thread][pos]) ^ (64'(entry.domain) << 56);
+    entry.value = domain_value(entry.domain, pattern_value(loads[thread][pos]));
     entry.lookup_cycle = cycle;
     entry.port = port;
     entry.wb_cycle = -1;
@@ -330,7 +335,7 @@ class hlv_core_bfm;
     entry.lookup_cycle = cycle;
     entry.port = port;
     entry.wb_cycle = -1;
-    entry.value = forced_value[req.thread] ^ (64'(req.domain) << 56);
+    entry.value = domain_value(req.domain, forced_value[req.thread]);
     rob[req.thread].push_back(entry);
     next_rob_id[req.thread] = req.rob_id + 1;
   endfunction

@@ -22,6 +22,7 @@ class hlv_model;
   longint inval_cycle[NumDomains];
   longint partition_cycle;
   bit partition_pending;
+  bit partition_walk_possible;
   bit [NumDomains-1:0] deferred_inval;
   longint deferred_inval_cycle;
   bit deferred_partition;
@@ -79,6 +80,8 @@ class hlv_model;
   longint cnt_prev_hi[NumThreads][NumCounters];
   longint cnt_prev2_lo[NumThreads][NumCounters];
   longint last_walk_command;
+  int inval_caught;
+  int inval_undone;
   longint updates_pushed[NumThreads];
   bit counters_cleared;
   bit exact[NumThreads];
@@ -148,6 +151,7 @@ class hlv_model;
     walk_possible = 0;
     inval_mask = '0;
     partition_pending = 0;
+    partition_walk_possible = 0;
     deferred_inval = '0;
     deferred_partition = 0;
     cap[0] = 2;
@@ -583,6 +587,37 @@ class hlv_model;
     end
     if (rsp.reason != ReasonPredicted) count(t, CntRsnBase + int'(rsp.reason));
 
+    // Lookup of a domain whose walk may have ended before it: the block may have admitted it
+    if (!rec.admitted && rec.suppress_ambiguous && rec.base_reason == ReasonSuppressed &&
+        rsp.vpq_valid && used[t] < VpqPerThreadTb) begin
+      idx = rsp.vpq_idx;
+      sb.check(rsp.reason inside {ReasonBankConflict, ReasonTagMiss}, $sformatf(
+               "port %0d: lookup of cycle %0d (thread %0d domain %0d) after its walk: reason %s",
+               port,
+               rec.cycle,
+               t,
+               rec.req.domain,
+               reason_name(
+                   rsp.reason
+               )
+               ));
+      sb.check(idx / VpqPerThreadTb == t && !vpq[idx].held && vpq[idx].free_from <= rec.cycle,
+               $sformatf(
+               "port %0d: vpq_idx %0d given in cycle %0d is not free", port, idx, rec.cycle));
+      used[t]++;
+      vpq[idx] = '{default: 0};
+      vpq[idx].held = 1;
+      vpq[idx].thread = rec.req.thread;
+      vpq[idx].rob_id = rec.req.rob_id;
+      vpq[idx].lookup_cycle = rec.cycle;
+      vpq[idx].rsp_cycle = cycle;
+      vpq[idx].outcome_known = 0;
+      vpq[idx].domain = rec.req.domain;
+      vpq[idx].set = rec.set;
+      vpq[idx].tag = rec.tag;
+      return;
+    end
+
     // Outcomes that do not depend on the table
     if (!rec.admitted) begin
       accepted = rsp.reason == rec.base_reason;
@@ -823,9 +858,9 @@ class hlv_model;
       victim = -1;
       for (int w = 0; w < NumWays && victim < 0; w++)
       if (candidates[w] && !lines[s][w].valid) victim = w;
+      if (victim < 0 && $countones(candidates) > 1 && set_nru_uncertain(s)) set_ambiguous[s] = 1;
       for (int w = 0; w < NumWays && victim < 0; w++) if (candidates[w] && !nru[s][w]) victim = w;
       for (int w = 0; w < NumWays && victim < 0; w++) if (candidates[w]) victim = w;
-      if (set_nru_uncertain(s) && u.sharing) set_ambiguous[s] = 1;
       u.line_before = lines[s][victim];
       if (lines[s][victim].valid) occupancy[lines[s][victim].owner]--;
       line = '0;
@@ -1048,6 +1083,12 @@ class hlv_model;
       int t;
       u = arrivals_now[i];
       t = u.thread;
+
+      // Take the mode of the update's earliest issue cycle
+      u.last_value = last_value;
+      u.profile = profile;
+      u.sharing = sharing;
+      u.cap = cap[t];
       for (int v = 0; v < 2; v++) begin
         dropped[v] = 0;
         foreach (sim_stage[t][v][j]) begin
@@ -1081,7 +1122,18 @@ class hlv_model;
           u.status = UpdQueueFull;
         end else if (inval_mask[u.domain]) begin
           u.status = UpdSuppressed;
-          count(t, CntDropSuppressed);
+          if (cycle > inval_cycle[u.domain] + NumSets) begin
+            // The walk may have ended, in which case the block trains this update
+            count_maybe(t, CntDropSuppressed);
+            if (exact[t])
+              sb.note($sformatf(
+                      "thread %0d: update of domain %0d after the earliest end of its walk: table checked loosely",
+                      t,
+                      u.domain
+                      ));
+            exact[t] = 0;
+            training_counters_loose[t] = 1;
+          end else count(t, CntDropSuppressed);
         end else begin
           apply_update(u);
           note_cross_thread_order(u);
@@ -1333,10 +1385,6 @@ class hlv_model;
         u.way = e.way;
         u.gen = e.gen;
         u.value = e.wb_value;
-        u.last_value = last_value;
-        u.profile = profile;
-        u.sharing = sharing;
-        u.cap = cap[t];
         u.status = UpdPending;
         arrivals_next.push_back(u);
         iso_values[isolation_key(u.thread, u.domain, u.set, u.tag, u.value)] = 1;
@@ -1491,11 +1539,9 @@ class hlv_model;
       end
       'h00C: begin
         if (strobe[0]) begin
-          if (training_in_flight(cycle - 2)) begin
-            sb.note("INVAL written while training updates are in flight: table checked loosely");
-            exact[0] = 0;
-            exact[1] = 0;
-          end
+          inval_caught = 0;
+          inval_undone = 0;
+          if (!inval_mask[data[5:0]]) inval_in_flight(data[5:0]);
           inval_mask[data[5:0]] = 1;
           last_walk_command = cycle;
           inval_cycle[data[5:0]] = cycle;
@@ -1528,17 +1574,126 @@ class hlv_model;
     last_value = value[1];
     profile = value[2];
     if (!value[3] && sharing_requested) begin
-      sharing = 0;
-      sharing_ambiguous = 0;
-      walk_possible = 1;
-      deferred_partition = 1;
-      partition_cycle = cycle;
-      last_walk_command = cycle;
+      if (sharing_ambiguous && cycle < partition_cycle + NumSets) begin
+        // Cancel the pending return: the partition walk cannot have ended yet, so the effective
+        // mode is still partitioned and no walk starts
+        sharing_ambiguous = 0;
+      end else begin
+        if (sharing_ambiguous) begin
+          // The walk may have ended, so either the return was cancelled or a new walk starts
+          sb.note(
+              "partitioned write after the earliest end of the partition walk: table checked loosely");
+          exact[0] = 0;
+          exact[1] = 0;
+        end else last_walk_command = cycle;
+        sharing = 0;
+        sharing_ambiguous = 0;
+        walk_possible = 1;
+        partition_walk_possible = 1;
+        deferred_partition = 1;
+        partition_cycle = cycle;
+      end
     end else if (value[3] && !sharing_requested) begin
-      if (walk_possible) sharing_ambiguous = 1;
+      if (partition_walk_possible) sharing_ambiguous = 1;
       else sharing = 1;
     end
     sharing_requested = value[3];
+  endfunction
+
+  // Updates of a domain already applied by the model that an INVAL write in this cycle stops.
+  // An update that would write its line two cycles after the write or later is dropped, so one
+  // whose earliest write is that late is undone when no newer update depends on it, and one whose
+  // write window spans that cycle may land either way
+  function void inval_in_flight(bit [DomainBits-1:0] domain);
+    int order_thread[$];
+    int order_index [$];
+    bit placed;
+    for (int t = 0; t < NumThreads; t++) begin
+      foreach (pending[t][i]) begin
+        if (pending[t][i].domain != domain || pending[t][i].status != UpdWritten ||
+            pending[t][i].commit_cycle + WriteMax < cycle + 2)
+          continue;
+        placed = 0;
+        foreach (order_thread[k]) begin
+          if (pending[order_thread[k]][order_index[k]].gseq < pending[t][i].gseq) begin
+            order_thread.insert(k, t);
+            order_index.insert(k, i);
+            placed = 1;
+            break;
+          end
+        end
+        if (!placed) begin
+          order_thread.push_back(t);
+          order_index.push_back(i);
+        end
+      end
+    end
+
+    // Newest first, so that an undone update no longer blocks the undo of an older one
+    foreach (order_thread[k]) begin
+      int t;
+      int i;
+      t = order_thread[k];
+      i = order_index[k];
+      inval_caught++;
+      nru_uncertain[pending[t][i].set] = 1;
+      if (pending[t][i].earliest_write >= cycle + 2 && !pending[t][i].maybe_dropped && undo_update(
+              t, i
+          )) begin
+        pending[t][i].status = UpdSuppressed;
+        inval_undone++;
+        count(t, CntTrained, -1);
+        if (pending[t][i].allocated) count(t, CntAllocations, -1);
+        pending[t][i].allocated = 0;
+        count(t, CntDropSuppressed);
+        continue;
+      end
+      cnt_hi[t][CntDropSuppressed]++;
+      cnt_lo[t][CntTrained]--;
+      if (pending[t][i].allocated) cnt_lo[t][CntAllocations]--;
+      if (pending[t][i].counter_touched != 0 && exact[t]) begin
+        sb.note($sformatf(
+                "INVAL %0d: an update of thread %0d may or may not train its counters: table checked loosely",
+                domain,
+                t
+                ));
+        exact[t] = 0;
+      end
+      if (pending[t][i].allocated && pending[t][i].line_before.valid &&
+          pending[t][i].line_before.domain != domain)
+        set_ambiguous[pending[t][i].set] = 1;
+    end
+  endfunction
+
+  // Take an update back out of the table, unless a newer update wrote its line or its counters
+  function bit undo_update(int t, int i);
+    tb_update_t u;
+    u = pending[t][i];
+    for (int v = 0; v < NumThreads; v++) begin
+      foreach (pending[v][j]) begin
+        if (pending[v][j].gseq <= u.gseq || pending[v][j].status != UpdWritten) continue;
+        if (u.wrote_line && pending[v][j].wrote_line && pending[v][j].set == u.set &&
+            pending[v][j].way_written == u.way_written)
+          return 0;
+        if (v == t)
+          for (int slot = 0; slot < NumSlots; slot++)
+          if (u.counter_touched[slot] && pending[v][j].counter_touched[slot] &&
+                pending[v][j].counter_index[slot] == u.counter_index[slot])
+            return 0;
+      end
+    end
+    if (u.wrote_line) begin
+      lines[u.set][u.way_written] = u.line_before;
+      if (u.allocated) begin
+        occupancy[t]--;
+        if (u.line_before.valid) occupancy[u.line_before.owner]++;
+      end
+    end
+    for (int slot = 0; slot < NumSlots; slot++)
+    if (u.counter_touched[slot]) counters[t][slot][u.counter_index[slot]] = u.counter_before[slot];
+    pending[t][i].wrote_line = 0;
+    pending[t][i].counter_touched = '0;
+    return 1;
   endfunction
 
   function void clear_counters();
@@ -1596,6 +1751,7 @@ class hlv_model;
                    ));
           if (data[2:1] == 0 && (deferred_inval == 0 && !deferred_partition)) begin
             walk_possible = 0;
+            partition_walk_possible = 0;
             inval_mask = '0;
             if (sharing_ambiguous && data[3]) begin
               sharing = 1;

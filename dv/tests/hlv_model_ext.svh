@@ -73,22 +73,9 @@ function automatic bit ext_find_pair(int thread, bit [RobIdBits-1:0] rob_id,
   return 0;
 endfunction
 
-// Updates in flight when INVAL is written may still be dropped as suppressed
+// Updates of the domain that the model found in flight at the last INVAL write
 function automatic int ext_model_inval_in_flight(bit [DomainBits-1:0] domain);
-  int caught;
-  caught = 0;
-  for (int t = 0; t < NumThreads; t++) begin
-    foreach (model.pending[t][i]) begin
-      if (model.pending[t][i].domain != domain || model.pending[t][i].status != UpdWritten ||
-          model.pending[t][i].commit_cycle + WriteMax < model.cycle)
-        continue;
-      model.cnt_hi[t][CntDropSuppressed]++;
-      model.cnt_lo[t][CntTrained]--;
-      if (model.pending[t][i].allocated) model.cnt_lo[t][CntAllocations]--;
-      caught++;
-    end
-  end
-  return caught;
+  return model.inval_caught;
 endfunction
 
 // A mode change takes effect at issue, so updates in flight may train under either mode

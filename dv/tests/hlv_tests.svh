@@ -3,6 +3,7 @@
 function automatic void test_check(bit condition, string text);
   if (!condition) begin
     test_failures++;
+    if (sb.first_error == "") sb.first_error = text;
     $display("ERROR cycle %0d: %s", cycle, text);
   end
 endfunction
@@ -487,7 +488,7 @@ task automatic f11_reallocation();
             vpq_idx: load.vpq_idx,
             rob_id: load.rob_id,
             consumed: 0,
-            value: 64'h7777 ^ (64'h1 << 56)
+            value: domain_value(1, 64'h7777)
         };
       end else begin
         core.forced_commit_valid[0] = 1;

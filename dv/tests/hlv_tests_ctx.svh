@@ -122,8 +122,8 @@ task automatic ext_inval(bit [DomainBits-1:0] domain, output longint access_cycl
   reg_write(KeyRegInval, 32'(domain));
   access_cycle = cycle - 1;
   caught = ext_model_inval_in_flight(domain);
-  $display("[%0d] %s: INVAL domain %0d, %0d updates of the domain in flight", cycle, test_name,
-           domain, caught);
+  $display("[%0d] %s: INVAL domain %0d, %0d updates of the domain in flight, %0d of them undone",
+           cycle, test_name, domain, caught, model.inval_undone);
 endtask
 
 // Registers: reset values, access types, strobes, clamps and every error case
@@ -566,8 +566,13 @@ task automatic test_mode_sharing_round_trip();
   ext_load(0, 4, pc_x, value_a, pair);
   $display("[%0d] sharing: pc_x trained in shared mode, last response %s", cycle, reason_name(
            pair.rsp.reason));
-  test_check(pair.rsp.predicted && pair.rsp.value == value_a,
-             "setup: pc_x not predicted in shared mode");
+  test_check(pair.rsp.predicted && pair.rsp.value == domain_value(4, value_a), $sformatf(
+             "setup: pc_x not predicted in shared mode: %s 0x%016x",
+             reason_name(
+                 pair.rsp.reason
+             ),
+             pair.rsp.value
+             ));
 
   // Thread 1 runs its own loads throughout
   core.make_program(1, 64'h0000_0004_2000_3000, 16, 60, 20, 10);
@@ -611,7 +616,7 @@ task automatic test_mode_sharing_round_trip();
     if (ext_pairs[i].cycle <= partition_cycle || ext_pairs[i].req.pc != pc_x ||
         !ext_pairs[i].rsp.predicted)
       continue;
-    if (ext_pairs[i].rsp.value == value_b) new_value_predictions++;
+    if (ext_pairs[i].rsp.value == domain_value(4, value_b)) new_value_predictions++;
     else begin
       old_value_predictions++;
       if (old_value_predictions < 4)
@@ -871,7 +876,7 @@ task automatic test_walk_domain_reuse();
   wait_cycles(1500);
   test_check(core.predicted_seen[0] > 0, "setup: domain 12 never predicted");
   foreach (core.loads[0][i])
-    old_values[core.loads[0][i].pc] = core.loads[0][i].base ^ (64'(12) << 56);
+    old_values[core.loads[0][i].pc] = domain_value(12, core.loads[0][i].base);
 
   // Reuse the domain with new values while the walk runs
   ext_inval(12, inval_cycle);

@@ -123,11 +123,20 @@ task automatic test_train_reallocated_by_other_thread();
   for (int i = 0; i < 40; i++) ext_load(1, 2, set_pc(77, 4), value_t1, pair, 8);
   wait_cycles(20);
   ext_load(1, 2, set_pc(77, 4), value_t1, pair);
-  test_check(pair.rsp.predicted && pair.rsp.value == value_t1, $sformatf(
-             "thread 1's line: %s 0x%016x", reason_name(pair.rsp.reason), pair.rsp.value));
+  test_check(pair.rsp.predicted && pair.rsp.value == domain_value(2, value_t1), $sformatf(
+             "thread 1's line: %s 0x%016x, expected predicted 0x%016x",
+             reason_name(
+                 pair.rsp.reason
+             ),
+             pair.rsp.value,
+             domain_value(
+                 2, value_t1
+             )
+             ));
   foreach (ext_pairs[i])
     if (ext_pairs[i].req.thread == 1 && ext_pairs[i].rsp.predicted)
-      test_check(ext_pairs[i].rsp.value != 64'h0A0A, "thread 1 predicted thread 0's value");
+      test_check(ext_pairs[i].rsp.value != domain_value(2, 64'h0A0A), $sformatf(
+                 "thread 1 predicted thread 0's value in cycle %0d", ext_pairs[i].cycle));
 endtask
 
 // Two PCs of one thread with equal set and tag fold share one line
@@ -149,15 +158,17 @@ task automatic test_train_partial_tag_alias();
   for (int i = 0; i < 40; i++) ext_load(0, 1, pc_a, 64'hAAAA, pair, 8);
   wait_cycles(20);
   ext_load(0, 1, pc_a, 64'hAAAA, pair);
-  test_check(pair.rsp.predicted && pair.rsp.value == 64'hAAAA, "setup: pc_a not predicted");
+  test_check(pair.rsp.predicted && pair.rsp.value == domain_value(1, 64'hAAAA), $sformatf(
+             "setup: pc_a not predicted: %s 0x%016x", reason_name(pair.rsp.reason), pair.rsp.value
+             ));
 
   // The alias hits the line of pc_a and predicts its value
   ext_load(0, 1, pc_b, 64'hBBBB, pair);
   $display("[%0d] alias: first lookup of pc_b: %s 0x%0h", cycle, reason_name(pair.rsp.reason),
            pair.rsp.value);
   test_check(is_hit(pair.rsp.reason), "pc_b did not hit the line of pc_a");
-  test_check(!pair.rsp.predicted || pair.rsp.value == 64'hAAAA,
-             "pc_b predicted a value never trained");
+  test_check(!pair.rsp.predicted || pair.rsp.value == domain_value(1, 64'hAAAA), $sformatf(
+             "pc_b predicted 0x%016x, which was never trained", pair.rsp.value));
 
   // Interleaved, both values live in one line
   for (int i = 0; i < 60; i++)
