@@ -3,9 +3,10 @@ Design review
 
 The plan of Houilles-LVP was reviewed before any RTL was written, by working
 concrete cases through it and recomputing its budgets. A second review of the
-plan added five cases (R1 to R5). Every finding below is fixed in the design
-that this repository contains, and each row names the test or run that
-covers it. Test names are those of ``dv/tests/tests.list`` (top level,
+plan added five cases (R1 to R5). Two more faults (T1 and T2) were found by
+tests after the RTL was written, and they changed the arbitration. Every
+finding below is fixed in the design that this repository contains, and each
+row names the test or run that covers it. Test names are those of ``dv/tests/tests.list`` (top level,
 ``make test``), ``dv/unit/train`` (training unit testbench, ``make test``) and
 ``dv/trace`` (trace runs, ``make targets``).
 
@@ -52,7 +53,8 @@ covers it. Test names are those of ``dv/tests/tests.list`` (top level,
        reset of the NRU bits waited for ways 2 and 3, so the set was frozen.
      - Serious
      - NRU bits are set and cleared within the requester's allowed ways.
-     - unit ``miss_stream``
+     - unit ``victims_partitioned`` and ``victims_shared``,
+       ``train_miss_stream_one_set``
    * - F6
      - A streaming thread 1 held 24 entries of the shared VPQ pool and
        thread 0 lost a fifth of its predictions.
@@ -66,7 +68,9 @@ covers it. Test names are those of ``dv/tests/tests.list`` (top level,
      - A thread holds at most 32 entries. A two-entry input stage, from
        which the oldest update can issue directly, lets 32 entries committed
        at two per cycle drain with no drop.
-     - unit ``burst_drain``
+     - unit ``burst`` and ``burst_withheld``,
+       ``train_drain_full_vpq_partitioned``,
+       ``train_drain_full_vpq_shared``
    * - F8
      - Thread 1 reallocated a way at the cycle in which thread 0's update of
        the old line read it, and thread 0's value was written into thread 1's
@@ -74,14 +78,14 @@ covers it. Test names are those of ``dv/tests/tests.list`` (top level,
      - Serious (isolation)
      - Forwarding covers every older operation whose write lands in or after
        the cycle of the younger operation's read.
-     - unit ``two_threads_one_set``
+     - unit ``two_threads_partitioned`` and ``two_threads_shared``
    * - F9
      - After a reset, a predicted load wrote back a different value, found no
        entry and was ignored. A stale commit could free a live entry.
      - Serious
      - Commits carry the ROB id and are checked. A consumed writeback that
        finds no entry is reported as a mispredict.
-     - ``f9_reset_in_flight``
+     - ``f9_reset_in_flight``, ``reset_alone_mid_traffic``
    * - F10
      - In shared mode, urgent training of a streaming thread took read ports
        from the other thread's lookups.
@@ -102,7 +106,7 @@ covers it. Test names are those of ``dv/tests/tests.list`` (top level,
        decrementing from 31.
      - Minor
      - Training clamps its counter reads to the profile.
-     - unit ``profile_switch``
+     - unit ``profile_switch``, ``mode_profile_switch``
    * - M2
      - The full block is past the flow's cell limit for one layout.
      - Minor
@@ -122,24 +126,42 @@ covers it. Test names are those of ``dv/tests/tests.list`` (top level,
      - Serious
      - The limit of 16 pool entries per thread applies in both sharing
        modes, so the VPQ is split 32 and 32.
-     - ``random_shared``, ``make targets``
+     - ``vpq_shared_pool_limit``
    * - R3
      - A thread at its global occupancy cap with no line in a set could never
        allocate there, so its loads in that set never trained.
      - Serious
      - The cap limits the ways of one set that a thread may hold, so a
        thread at its cap always has a line of its own in the set.
-     - unit ``caps``
+     - unit ``caps`` and ``caps_refusal``, ``train_caps_and_refusals``
    * - R4
      - In shared mode a streaming thread's lookups took read ports from the
        other thread's lookups and training, past the 5-point limit and the
        training target.
      - Serious
      - Each thread has its own read copy of the meta and value arrays.
-     - ``f4_same_pc_both_threads_shared``, ``make targets``
+     - ``f4_same_pc_both_threads_shared``, ``throughput_full_rate``,
+       ``make targets``
    * - R5
      - Software returned to shared mode before the partition walk ended, so
        one load could match two lines.
      - Serious
      - The return to shared mode waits for the partition walk.
-     - ``mode_sharing_round_trip``
+     - ``mode_sharing_round_trip``, ``mode_partition_during_walk``
+   * - T1
+     - A load committing every cycle was looked up every cycle too. Lookups
+       beat non-urgent updates, so the training queue sat at the urgent
+       level and urgent updates took the read port from 1,994 of 2,000
+       lookups. The load was never predicted.
+     - Serious
+     - An update of the same line as the previous update of its thread,
+       issued in the cycle before, takes the line from it and needs no read
+       port.
+     - ``f11_hot_line``, unit ``hot_load``
+   * - T2
+     - In a four-load loop, each update met a lookup of the same load in the
+       same cycle, and 19,948 of 20,000 lookups got a bank conflict.
+     - Serious
+     - An update shares the reads of a winning lookup of the same line of
+       its thread.
+     - ``make targets``, isolation runs in partitioned mode

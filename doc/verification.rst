@@ -1,0 +1,133 @@
+Verification
+============
+
+Houilles-LVP is checked at three levels. The top-level testbench drives
+``hlv_top`` through bus-functional models of rename, the load pipes, the ROB
+and an APB4 master, and compares every response, VPQ index, mispredict report
+and event counter with one transaction-level reference model. The model and
+the tests are written from the interface specification only. Two units, the
+VPQ with validation and the training pipeline, also have testbenches of their
+own. A trace-driven bench replays the load streams of RISC-V programs and
+measures the performance targets. Every module carries concurrent
+assertions, and every simulation runs with them on and with the arrays
+starting from random contents.
+
+Reference model
+---------------
+
+The model (``dv/tb/hlv_model.svh``) keeps the table, the per-thread counter
+tables, NRU bits, occupancy, the VPQ, the training queues, the modes and the
+walk. Where the specification leaves an outcome open, the model accepts every
+legal one:
+
+- A committed update becomes visible to lookups somewhere in its window
+  (line write between *c* + 4 and *c* + 202, counters one cycle later, in
+  commit order per thread). The model evaluates each lookup against every
+  prefix of the thread's updates that the window allows and narrows the
+  window once a response shows which prefix was visible.
+- Conflicts among lookups of one thread are exact. A lookup may also lose to
+  an urgent update or walk operation of its thread, which the model accepts
+  only when one can exist.
+- A queue-full drop is first guessed from a model of the issue rules and then
+  settled by reading ``DROP_QUEUE_FULL``. A thread whose drops cannot be
+  settled is checked loosely (isolation and protocol only) from then on.
+- Two threads training one set in shared mode may apply in either order.
+
+Each test prints how many table-dependent responses were checked exactly. The
+random partitioned tests are checked exactly. The random shared tests are
+checked exactly for about an eighth of their responses, because the model
+widens its window whenever both threads train one set.
+
+Tests
+-----
+
+``make test`` runs ``dv/run_all.sh``, which runs the three suites below and
+ends with one line of totals. Seeds are fixed in the lists.
+
+.. list-table:: Top-level tests (``dv/tests/tests.list``, ``dv/tests/tests_extra.list``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Checks
+   * - ``smoke``
+     - Initialization sweep, enable, train and predict, register reset values
+   * - ``random_partitioned``, ``random_shared``
+     - Full-rate traffic on every port, flushes, protocol errors and resets
+   * - ``f3_same_thread_three_lookups``
+     - Three lookups of one thread per cycle while it trains every cycle
+   * - ``f4_same_pc_both_threads_shared``
+     - Both threads, one PC, one cycle, shared mode (isolation)
+   * - ``f9_reset_in_flight``
+     - Reset with predicted loads in flight, stale writebacks and commits
+   * - ``f11_hot_line``
+     - A load committing every cycle trains every update and stays
+       predicted; a reallocation landing in C0 and C1 of a lookup
+   * - ``flush_writeback_same_cycle``, ``protocol_errors``
+     - Flush against a writeback of the same load; failed checks
+   * - ``regs_reset_access``
+     - Reset values, access types, byte strobes and every PSLVERR case,
+       through the offsets of ``sw/hlv_regs.h``
+   * - ``mode_enable_toggle``, ``mode_last_value_toggle``,
+       ``mode_profile_switch``
+     - Mode changes under traffic (M1 for the profile switch)
+   * - ``mode_sharing_round_trip``, ``mode_partition_during_walk``
+     - Partitioned and shared in both directions, the deferred return to
+       shared mode (R5)
+   * - ``walk_invalidate_under_traffic``, ``walk_second_command``,
+       ``walk_domain_reuse``
+     - Invalidation while the domain is in use, a pending command, reuse of
+       a domain during its walk
+   * - ``counters_vs_model``
+     - All 19 counters of both threads, ``CLEAR``, 48-bit reads
+   * - ``reset_alone_mid_traffic``
+     - Reset in mid-traffic and an access on every port in the first cycle
+       after it (R1)
+   * - ``train_*``
+     - Stale updates after a reallocation by the other thread, partial-tag
+       aliasing, the counter floor under penalty 16, the VPQ drain (F7),
+       caps and refusals, a miss stream into one set (F5)
+   * - ``vpq_shared_pool_limit``
+     - Each thread keeps its 32 entries in shared mode (R2)
+   * - ``throughput_full_rate``
+     - Three lookups, three writebacks and two commits per cycle
+
+The VPQ testbench (``dv/unit/vpq``) checks admission, flushes with wrapping ROB
+ids, writeback and commit checks and mispredict ranking against its own model,
+in directed cases and 20,000 random cycles. The training testbench
+(``dv/unit/train``) runs ``hlv_train`` with ``hlv_alloc`` against array models
+that return garbage on a read of a row written in the same cycle, and compares
+the whole table and every counter with a model of the update rule after every
+write. Its tests cover F1, F2, F5, F7 and F8, stale updates, aliasing, the
+counter floor, the profile switch, last-value mode, caps, walks, suppression
+and urgency.
+
+Assertions
+----------
+
+Each module ends with its assertions. Those that carry the properties of the
+requirements are:
+
+.. list-table:: Required properties
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Assertions
+   * - Every VPQ entry retires exactly once
+     - ``AllocOnlyFree``, ``FreeOnlyHeld``, ``FreeOnce`` in ``hlv_vpq``
+   * - A flush never touches the other thread's entries
+     - ``FlushOwnThreadOnly`` in ``hlv_vpq``
+   * - Every prediction comes from a line of the requester's thread and
+       domain
+     - ``a_predict_own_context`` in ``hlv_lookup``, ``a_isolation_owner``
+       and ``a_isolation_other_thread`` in ``hlv_train_lane``
+   * - A queued update is written or dropped within the bound
+     - ``a_update_bound`` in ``hlv_train_queue``
+
+Not covered
+-----------
+
+Line, branch and cover-point coverage is not collected yet, and the formal
+proofs at the small configuration are not part of ``make test``. The
+known-issues list of the README names every check that is missing or unmet.
