@@ -279,11 +279,15 @@ and 3. Every half-bank has one read port per thread, so lookups of different
 threads never compete for a port.
 
 In partitioned mode a lookup of thread *T* reads half *T* of its bank. In
-shared mode it reads both halves. A request needs its read ports when it is
-admitted to the VPQ. Requests of one thread with equal domain, set and tag
-share one read and get the same outcome. Other requests of the thread that
-need a port of the same half-bank conflict: the lower port wins, and a request
-that needs two halves gets both or neither.
+shared mode it reads both halves. Every request presented while the block is
+enabled and not initializing takes part in the arbitration, even if in the
+same cycle it is killed by a flush, suppressed or refused a VPQ entry. Ports
+are assigned before those checks to keep the request path short, so such a
+request can still take a port from a higher port and then gets its own
+reason. Requests of one thread with equal domain, set and tag share one read
+and get the same outcome. Other requests of the thread that need a port of
+the same half-bank conflict: the lower port wins, and a request that needs
+two halves gets both or neither.
 
 A lookup can also lose a port to a training operation or a walk operation of
 its thread's port, but only when that operation is urgent (see `Training`_ and
@@ -439,6 +443,10 @@ of thread *T*, highest first:
 #. an update of thread *T* that shares a winning lookup's reads,
 #. a non-urgent update of thread *T*,
 #. a non-urgent walk operation that uses thread *T*'s port.
+
+A non-urgent update or walk operation waits while any lookup request of the
+same read copy needs one of its read ports, whether or not that request wins
+the port.
 
 When updates of both threads need the write ports of one half-bank, the
 thread that lost the last such contest goes first. An urgent update can
