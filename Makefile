@@ -10,7 +10,7 @@ FLOW_HOME ?= /opt/orfs/flow
 
 .PHONY: ci lint test elab synth workloads targets mutants clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Lint both shipped builds: the full-size block and the layout configuration
 lint:
@@ -51,6 +51,9 @@ workloads:
 
 targets:
 	BUILD_DIR=$(BUILD)/trace dv/trace/run.sh
+
+mutants:
+	BUILD_DIR=$(BUILD)/mutants dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

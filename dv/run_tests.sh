@@ -31,7 +31,7 @@ failed=0
 waived=0
 while read -r test seed cycles; do
   case "$test" in ''|'#'*) continue ;; esac
-  if [ -n "$filter" ] && [[ "$test" != *"$filter"* ]]; then continue; fi
+  if [ -n "$filter" ] && ! [[ "$test" =~ $filter ]]; then continue; fi
   log=$build/$test.$seed.log
   "$build/obj/tb_top" +test="$test" +seed="$seed" ${cycles:++cycles=$cycles} +verilator+seed+"$seed" \
     > "$log" 2>&1

@@ -9,6 +9,8 @@ cases=dv/tests/cases
 traces=(interp list_walk stencil strings table_lookup stream)
 passed=0
 failed=0
+paced_passed=0
+paced_failed=0
 
 # Build the testbench
 echo "building tb_trace in $build"
@@ -44,6 +46,15 @@ run() {
   failed=$((failed + $(grep -c -v ' PASS$' <<<"$figures")))
 }
 
+# Run one paced configuration, counted apart from the saturated runs
+run_paced() {
+  local before_passed=$passed
+  local before_failed=$failed
+  run "$@"
+  paced_passed=$((paced_passed + passed - before_passed))
+  paced_failed=$((paced_failed + failed - before_failed))
+}
+
 # Throughput with both threads on repeating traces
 for mode in partitioned shared; do
   run "throughput.$mode" +run=throughput +mode=$mode \
@@ -69,5 +80,24 @@ for mode in partitioned shared; do
   done
 done
 
+# Repeat the drop and isolation runs with loads committed at the rate of their instruction mix
+for mode in partitioned shared; do
+  for index in "${!traces[@]}"; do
+    first=${traces[$index]}
+    second=${traces[$(((index + 1) % ${#traces[@]}))]}
+    run_paced "paced_drop.$first.$second.$mode" +run=drop +mode=$mode +pace=instructions \
+      +trace0=$cases/$first.trace +trace1=$cases/$second.trace
+  done
+done
+for mode in partitioned shared; do
+  for name in "${traces[@]}"; do
+    [[ $name == stream ]] && continue
+    run_paced "paced_isolation.$name.$mode" +run=isolation +mode=$mode +pace=instructions \
+      +trace0=$cases/$name.trace +trace1=$cases/stream.trace
+  done
+done
+
+echo "saturated runs: $((passed - paced_passed)) passed, $((failed - paced_failed)) failed"
+echo "paced runs: $paced_passed passed, $paced_failed failed"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -18,6 +18,7 @@ module tb_trace;
   localparam int unsigned ThroughputWarmup = 2000;
   localparam longint unsigned ThroughputWindow = 10000;
   localparam int unsigned ReportedErrors = 20;
+  localparam int unsigned CommitWidth = 2;
 
   // Trace of one thread
   class trace_t;
@@ -25,12 +26,15 @@ module tb_trace;
     string name;
     logic [PcBits-1:0] pc[$];
     logic [ValueBits-1:0] value[$];
+    int unsigned spacing[$];
 
     function new(string path);
       int file;
+      int fields;
       string line;
       logic [PcBits-1:0] line_pc;
       logic [ValueBits-1:0] line_value;
+      int unsigned line_spacing;
       this.path = path;
       name = path.substr(0, path.len() - 1);
       for (int i = path.len() - 1; i >= 0; i--) begin
@@ -45,14 +49,17 @@ module tb_trace;
           line, file
       ) > 0) begin
         if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-        if ($sscanf(line, "%h %h", line_pc, line_value) != 2) begin
-          $fatal(1, "unparsed line in %s: %s", path, line);
-        end
+        fields = $sscanf(line, "%h %h %d", line_pc, line_value, line_spacing);
+        if (fields < 2) $fatal(1, "unparsed line in %s: %s", path, line);
         pc.push_back(line_pc);
         value.push_back(line_value);
+        if (fields == 3) spacing.push_back(line_spacing);
       end
       $fclose(file);
       if (pc.size() == 0) $fatal(1, "trace %s holds no loads", path);
+      if (spacing.size() != 0 && spacing.size() != pc.size()) begin
+        $fatal(1, "trace %s gives instruction counts for only some loads", path);
+      end
       $display("trace %s: %0d loads", path, pc.size());
     endfunction
   endclass
@@ -102,6 +109,12 @@ module tb_trace;
     KindNatural,
     KindThroughput
   } traffic_kind_e;
+
+  typedef enum {
+    PaceNone,
+    PaceInstructions,
+    PaceRate
+  } pace_e;
 
   // DUT ports
   logic clk_i = 1'b0;
@@ -160,6 +173,12 @@ module tb_trace;
   longint unsigned wb_delay;
   int unsigned window;
   longint unsigned cycle_limit;
+  pace_e pace;
+  int unsigned commit_width;
+  int unsigned commit_permille;
+  int unsigned active_threads;
+  int unsigned skip_loads;
+  int unsigned sample_period;
 
   // Thread state
   trace_t trace[NumThreads];
@@ -172,6 +191,7 @@ module tb_trace;
   load_t rob[NumThreads][RobSlots];
   tally_t tally[NumThreads];
   bit held[NumThreads*VpqPerThread];
+  longint unsigned credit[NumThreads];
   longint unsigned serial = 0;
   longint unsigned traffic_start = 0;
   longint unsigned last_progress = 0;
@@ -181,6 +201,8 @@ module tb_trace;
   pending_wb_t wb_queue[$];
   hlv_mispredict_t mispredict_next[NumThreads];
   bit traffic_on = 1'b0;
+  bit sampling = 1'b0;
+  bit sampler_active = 1'b0;
 
   // Records for the throughput window and the isolation comparison
   longint unsigned window_start = 0;
@@ -320,6 +342,7 @@ module tb_trace;
       head_rob[thread] = '0;
       in_flight[thread] = 0;
       tally[thread] = '{default: 0};
+      credit[thread] = 0;
       mispredict_next[thread] = '0;
       for (int slot = 0; slot < RobSlots; slot++) rob[thread][slot].live = 1'b0;
     end
@@ -580,15 +603,36 @@ module tb_trace;
     end
   endfunction
 
+  // Commit slots that a load of the trace takes, in the units of the pace
+  function automatic longint unsigned commit_cost(int unsigned thread, int unsigned index);
+    if (pace == PaceRate) return 1000;
+
+    // Count the first load as one instruction, because the program's prologue comes before it
+    if (index == 0) return 1;
+    return longint'(trace[thread].spacing[index]);
+  endfunction
+
+  function automatic longint unsigned commit_gain();
+    return (pace == PaceRate) ? longint'(commit_permille) : longint'(commit_width);
+  endfunction
+
   // Commit in order, one port per thread, alternating the ports
   function automatic void present_commits();
     for (int thread = 0; thread < NumThreads; thread++) begin
       int unsigned port = thread ^ int'(cycle % 2);
       bit port_used = 1'b0;
+      longint unsigned cost = 0;
+      if (pace != PaceNone) credit[thread] += commit_gain();
       while (in_flight[thread] > 0) begin
         int unsigned slot = int'(head_rob[thread][RobIdBits-2:0]);
         load_t load = rob[thread][slot];
         if (!load.responded) break;
+
+        // Wait for the instructions before the load to commit
+        if (pace != PaceNone) begin
+          cost = commit_cost(thread, load.index);
+          if (credit[thread] < cost) break;
+        end
         if (load.vpq_valid) begin
           if (port_used || !load.written_back || load.wb_cycle >= cycle) break;
           commit_req[port] = '{
@@ -609,6 +653,16 @@ module tb_trace;
         head_rob[thread]++;
         in_flight[thread]--;
         last_progress = cycle;
+        if (pace != PaceNone) credit[thread] -= cost;
+      end
+
+      // Keep no more credit than the instructions up to the next load
+      if (pace != PaceNone) begin
+        longint unsigned limit = commit_gain();
+        if (in_flight[thread] > 0) begin
+          limit = commit_cost(thread, rob[thread][head_rob[thread][RobIdBits-2:0]].index);
+        end
+        if (credit[thread] > limit) credit[thread] = limit;
       end
     end
   endfunction
@@ -829,6 +883,30 @@ module tb_trace;
     checks_figure();
   endtask
 
+  // Print the training counters at every sample period while traffic runs
+  task automatic sample_counters();
+    int unsigned indices[4] = '{CntCommitted, CntTrained, CntDropQueueFull, CntRsnBankConflict};
+    longint unsigned values[NumThreads][4];
+    longint unsigned unused_cycle;
+    longint unsigned next_sample = cycle + longint'(sample_period);
+    sampler_active = 1'b1;
+    while (sampling) begin
+      if (cycle >= next_sample) begin
+        next_sample += longint'(sample_period);
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          foreach (indices[item])
+          read_counter(thread, indices[item], values[thread][item], unused_cycle);
+        end
+        $display(
+            "sample cycle %0d: committed %0d %0d trained %0d %0d queue_full %0d %0d conflicts %0d %0d",
+            cycle - traffic_start, values[0][0], values[1][0], values[0][1], values[1][1],
+            values[0][2], values[1][2], values[0][3], values[1][3]);
+      end
+      @(negedge clk_i);
+    end
+    sampler_active = 1'b0;
+  endtask
+
   // Run (b): training drops over committed loads, both threads to the end of their traces
   task automatic run_drop();
     longint unsigned values[NumThreads][NumCounters];
@@ -836,9 +914,20 @@ module tb_trace;
     longint unsigned committed = 0;
     kind = KindNatural;
     reset_and_program();
-    issuing = '{1'b1, 1'b1};
+    issuing = '{1'b1, active_threads > 1};
+    next_index[1] = skip_loads % trace[1].pc.size();
     start_traffic();
+    if (sample_period > 0) begin
+      sampling = 1'b1;
+      fork
+        sample_counters();
+      join_none
+    end
     run_to_end();
+
+    // Stop the sampler before the final reads, which share the register port
+    sampling = 1'b0;
+    while (sampler_active) @(negedge clk_i);
     read_all_counters(values);
     print_counters({"counters ", label}, values);
     check_counters(values);
@@ -928,21 +1017,49 @@ module tb_trace;
   endtask
 
   initial begin
-    string path [NumThreads];
+    string path[NumThreads];
     string mode;
+    string pace_name;
     load_register_map();
     if (!$value$plusargs("run=%s", run_name)) $fatal(1, "missing +run=");
     if (!$value$plusargs("mode=%s", mode)) mode = "partitioned";
     if (!$value$plusargs("wb_delay=%d", wb_delay)) wb_delay = 3;
     if (!$value$plusargs("window=%d", window)) window = VpqPerThread;
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 400000;
+    if (!$value$plusargs("commit_width=%d", commit_width)) commit_width = CommitWidth;
+    if (!$value$plusargs("threads=%d", active_threads)) active_threads = NumThreads;
+    if (!$value$plusargs("skip1=%d", skip_loads)) skip_loads = 0;
+    if (!$value$plusargs("sample=%d", sample_period)) sample_period = 0;
+    pace = PaceNone;
+    if ($value$plusargs("pace=%s", pace_name)) begin
+      if (pace_name != "instructions") $fatal(1, "unknown pace %s", pace_name);
+      pace = PaceInstructions;
+    end
+    if ($value$plusargs("commit_permille=%d", commit_permille)) begin
+      if (pace != PaceNone) $fatal(1, "+pace and +commit_permille exclude each other");
+      pace = PaceRate;
+    end
     if (mode != "partitioned" && mode != "shared") $fatal(1, "unknown mode %s", mode);
     shared_mode = mode == "shared";
     if (!$value$plusargs("trace0=%s", path[0])) $fatal(1, "missing +trace0=");
     if (!$value$plusargs("trace1=%s", path[1])) $fatal(1, "missing +trace1=");
-    for (int thread = 0; thread < NumThreads; thread++) trace[thread] = new(path[thread]);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      trace[thread] = new(path[thread]);
+      if (pace == PaceInstructions && trace[thread].spacing.size() == 0) begin
+        $fatal(1, "trace %s has no instruction counts to pace by", path[thread]);
+      end
+    end
+    if (pace != PaceNone && run_name == "throughput") $fatal(1, "the throughput run is not paced");
     if (!$value$plusargs("label=%s", label)) label = run_name;
     $display("run %s: %s, thread 0 %s, thread 1 %s", label, mode, trace[0].name, trace[1].name);
+    if (pace == PaceInstructions) begin
+      $display("run %s: loads commit after their instructions, %0d per thread and cycle", label,
+               commit_width);
+    end
+    if (pace == PaceRate) begin
+      $display("run %s: each thread commits %0d loads per 1000 cycles at most", label,
+               commit_permille);
+    end
 
     case (run_name)
       "throughput": run_throughput();
