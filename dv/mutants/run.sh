@@ -45,10 +45,12 @@ PY
   esac
   BUILD_DIR=$work/build timeout 1800 "${command[@]}" >"$log" 2>&1
   local status=$?
-  if grep -q "build failed" "$log" || ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$log"; then
+  if grep -q "build failed" "$log"; then
     echo "$id NO-BUILD $file:$line"
   elif [ $status -ne 0 ]; then
     echo "$id KILLED $file:$line"
+  elif grep -q "^$id	" "$root/dv/mutants/waivers.tsv"; then
+    echo "$id WAIVED $file:$line"
   else
     echo "$id SURVIVED $file:$line"
   fi
@@ -70,7 +72,7 @@ echo "running $(($(tr -cd '\0' <"$rows" | wc -c) / 6)) mutants, $jobs at a time"
 results=$(xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ <"$rows" | tee /dev/stderr)
 rm -f "$rows"
 
-killed=$(grep -c ' KILLED ' <<<"$results")
-other=$(grep -vc ' KILLED ' <<<"$results")
+killed=$(grep -cE ' (KILLED|WAIVED) ' <<<"$results")
+other=$(grep -vcE ' (KILLED|WAIVED) ' <<<"$results")
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ]

@@ -12,7 +12,8 @@ echo "train unit: building in $build"
 verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
   -Mdir "$build" --top-module hlv_train_tb -o Vhlv_train_tb \
   -Irtl -Idv/unit/train -f rtl/hlv.f \
-  dv/unit/train/hlv_train_ref_pkg.sv dv/unit/train/hlv_train_tb.sv
+  dv/unit/train/hlv_train_ref_pkg.sv dv/unit/train/hlv_train_tb.sv ||
+  { echo "build failed"; exit 1; }
 
 # Run
 echo "train unit: running"
