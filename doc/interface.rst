@@ -385,7 +385,9 @@ Flush
 A flush of thread *T* in cycle *f* frees every VPQ entry of thread *T* whose
 ROB id is squashed by the flush id, at the end of cycle *f*. It also kills
 every lookup of thread *T* presented in cycles *f* - 2 to *f* whose ROB id is
-squashed: such a lookup gets no response and is not counted. A flush never
+squashed: such a lookup gets no response and is not counted. A lookup killed
+in the cycle it is presented takes no VPQ entry, so a higher port of its
+thread can get that entry. A flush never
 changes an entry, a lookup or a report of the other thread. Training updates
 are never flushed, because they come from committed loads.
 
