@@ -105,10 +105,10 @@ Lookup pipeline
    * - Stage
      - Work
    * - C0
-     - Kill by a flush, reason off, initializing or suppressed, VPQ
-       admission (``vpq_alloc_o``, ``vpq_grant_i`` in the same cycle),
-       identical-request grouping, arbitration, meta read of the needed
-       halves on the thread's copy
+     - Identical-request grouping and arbitration of every enabled request,
+       meta read of the needed halves on the thread's copy, and in parallel
+       the kill by a flush, the reasons off, initializing and suppressed, and
+       VPQ admission (``vpq_alloc_o``, ``vpq_grant_i`` in the same cycle)
    * - C1
      - Snapshot: the meta read, replaced per way by the table write of
        cycle C0 (registered) and then by the table write of cycle C1.
@@ -142,11 +142,18 @@ resources are taken:
    first on write slots. A sharing lane takes only write slots;
 #. lookup groups again, against the read ports taken in step 3 by an urgent
    lane of their thread that does not share;
-#. thread lanes that are neither urgent nor sharing, the favourite first;
-#. the walk lane, if not urgent.
+#. thread lanes that are neither urgent nor sharing, the favourite first,
+   if no lookup request of their copy needs one of their read ports;
+#. the walk lane, if not urgent, on the same condition.
 
-Step 4 only changes the groups of a thread whose urgent lane took ports,
-because each thread reads its own copy. Putting sharing and urgent lanes in
+Every request that is valid while the block is enabled and not initializing
+takes part, whatever its flush, suppression and VPQ outcome, so that no
+compare of the VPQ, the flush or the suppression mask lies on the path to
+the macro addresses. All requests of one thread in one cycle need the same
+halves, so two of them overlap exactly when they need the same ports, and
+the winner of a port is the lowest port that needs it. Step 4 only changes
+the groups of a thread whose urgent lane took ports, because each thread
+reads its own copy. Putting sharing and urgent lanes in
 one class keeps the bound of the specification: an urgent update loses to
 the other thread's sharing update at most once.
 

@@ -54,26 +54,51 @@ module hlv_ctx_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      issuing_q <= 1'b0;
-      set_q <= '0;
       active_mask_q <= '0;
       active_partition_q <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
-      issuing_q <= 1'b1;
-      set_q <= '0;
       active_mask_q <= pending_mask_q;
       active_partition_q <= pending_partition_q;
     end else if (finish) begin
       active_q <= 1'b0;
       active_mask_q <= '0;
       active_partition_q <= 1'b0;
-    end else if (issuing_q && walk_issue_i) begin
+    end
+  end
+
+  // Step the set on an issue. Both outcomes come from the registers, so the
+  // issue, which arrives late in the cycle, only selects between them.
+  logic               issuing_held;
+  logic               issuing_stepped;
+  logic [SetBits-1:0] set_held;
+  logic [SetBits-1:0] set_stepped;
+
+  always_comb begin
+    issuing_held = issuing_q;
+    set_held = set_q;
+    if (start) begin
+      issuing_held = 1'b1;
+      set_held = '0;
+    end
+    issuing_stepped = issuing_held;
+    set_stepped = set_held;
+    if (!start && !finish && issuing_q) begin
       if (set_q == LastSet) begin
-        issuing_q <= 1'b0;
+        issuing_stepped = 1'b0;
       end else begin
-        set_q <= set_q + SetBits'(1);
+        set_stepped = set_q + SetBits'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+      set_q <= '0;
+    end else begin
+      issuing_q <= walk_issue_i ? issuing_stepped : issuing_held;
+      set_q <= walk_issue_i ? set_stepped : set_held;
     end
   end
 

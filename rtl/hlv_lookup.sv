@@ -118,6 +118,7 @@ module hlv_lookup
   logic        [NumLookupPorts-1:0][        1:0] halves_c0;
   read_mask_t  [NumLookupPorts-1:0]              need_c0;
   logic        [NumLookupPorts-1:0]              live_c0;
+  logic        [NumLookupPorts-1:0]              candidate_c0;
   logic        [NumLookupPorts-1:0]              request_c0;
   logic        [NumLookupPorts-1:0]              admitted_c0;
   hlv_reason_e [NumLookupPorts-1:0]              reason_c0;
@@ -134,6 +135,10 @@ module hlv_lookup
       live_c0[p] = lookup_req_i[p].valid &&
           !(flush_req_i[lookup_req_i[p].thread].valid &&
             hlv_rob_squashed(lookup_req_i[p].rob_id, flush_req_i[lookup_req_i[p].thread].rob_id));
+
+      // Arbitrate every enabled request. The flush, suppression and VPQ checks
+      // stay off the arbiter, so a request can take a port and still fail them.
+      candidate_c0[p] = lookup_req_i[p].valid && mode_i.enable && !init_busy_i;
 
       // Pick the reasons decided before admission
       if (!mode_i.enable) begin
@@ -176,6 +181,7 @@ module hlv_lookup
   logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
   logic        [    NumThreads-1:0][NumLookupPorts-1:0] lane_matches;
   logic                                                 lanes_write_clash;
+  read_mask_t                                           candidate_need;
 
   // Decode the ports and slots each lane needs
   always_comb begin
@@ -193,8 +199,9 @@ module hlv_lookup
     lanes_write_clash = |(lane_write_need[0] & lane_write_need[1]);
   end
 
-  // Compare lookup pairs ahead of the VPQ grant
+  // Compare lookup pairs and collect the ports the candidates need
   always_comb begin
+    candidate_need = '0;
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       for (int unsigned q = 0; q < NumLookupPorts; q++) begin
         identical[q][p] = lookup_req_i[q].thread == lookup_req_i[p].thread &&
@@ -202,11 +209,14 @@ module hlv_lookup
             tag_c0[q] == tag_c0[p];
         overlap[q][p] = |(need_c0[q] & need_c0[p]);
       end
+      if (candidate_c0[p]) begin
+        candidate_need |= need_c0[p];
+      end
     end
   end
 
-  // Compare every thread lane with every lookup of its thread, ahead of the
-  // VPQ grant. A match needs exactly the lookup's ports and row.
+  // Compare every thread lane with every lookup of its thread. A match needs
+  // exactly the lookup's ports and row.
   always_comb begin
     for (int unsigned lane = 0; lane < NumThreads; lane++) begin
       for (int unsigned p = 0; p < NumLookupPorts; p++) begin
@@ -226,11 +236,11 @@ module hlv_lookup
   write_mask_t                      walk_write_taken;
   logic        [NumLookupPorts-1:0] leader_alone_c0;
   logic        [NumLookupPorts-1:0] leader_behind_lane_c0;
-  read_mask_t                       lookup_read_alone;
   logic        [    NumThreads-1:0] lane_shares;
   logic        [    NumThreads-1:0] lane_high;
   logic        [    NumThreads-1:0] lane_high_free;
   logic        [    NumThreads-1:0] lane_high_grant;
+  logic        [    NumThreads-1:0] lane_takes_reads;
   logic        [    NumThreads-1:0] lane_low;
   logic        [    NumThreads-1:0] lane_low_free;
   logic        [    NumThreads-1:0] lane_low_grant;
@@ -239,40 +249,32 @@ module hlv_lookup
   logic        [      NumLanes-1:0] lane_read_grant;
   logic        [NumLookupPorts-1:0] leader_grant_c0;
   logic        [NumLookupPorts-1:0] group_grant_c0;
+  read_mask_t                       lane_read_taken;
+  write_mask_t                      lane_write_taken;
+  logic                             walk_low_grant;
   read_mask_t                       read_taken;
-  write_mask_t                      write_taken;
 
-  // Lanes and lookups of one thread meet only on that thread's copy, and the
-  // two thread lanes meet only on write slots. The lookup grants are therefore
-  // computed twice in parallel, without and with the own thread lane's reads,
-  // and the lane grants then pick one. This keeps the lane decision off the
-  // serial path of the port-order chain.
+  // Every request of a thread in one mode needs the same halves, so two of
+  // its requests overlap exactly when they need the same ports. A leader is
+  // therefore the lowest candidate of its ports, and every grant below is a
+  // flat function of the requests rather than a chain in port order.
   always_comb begin
     // Grant an urgent walk operation
     walk_urgent = lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent;
     walk_read_taken = walk_urgent ? lane_read_need[WalkLane] : '0;
     walk_write_taken = walk_urgent ? lane_write_need[WalkLane] : '0;
 
-    // Grant lookup leaders in port order, against the walk alone and against
-    // the walk and their thread lane
+    // Find the lookup leaders, against the walk alone and against the walk and
+    // their thread lane
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      leader_alone_c0[p] = admitted_c0[p] && !(|(need_c0[p] & walk_read_taken));
-      leader_behind_lane_c0[p] = admitted_c0[p] &&
-          !(|(need_c0[p] & (walk_read_taken | lane_read_need[lookup_req_i[p].thread])));
+      leader_alone_c0[p] = candidate_c0[p] && !(|(need_c0[p] & walk_read_taken));
       for (int unsigned q = 0; q < p; q++) begin
-        if (leader_alone_c0[q] && overlap[q][p]) begin
+        if (candidate_c0[q] && overlap[q][p]) begin
           leader_alone_c0[p] = 1'b0;
         end
-        if (leader_behind_lane_c0[q] && overlap[q][p]) begin
-          leader_behind_lane_c0[p] = 1'b0;
-        end
       end
-    end
-    lookup_read_alone = '0;
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      if (leader_alone_c0[p]) begin
-        lookup_read_alone |= need_c0[p];
-      end
+      leader_behind_lane_c0[p] = leader_alone_c0[p] &&
+          !(|(need_c0[p] & lane_read_need[lookup_req_i[p].thread]));
     end
 
     // Offer the write slots to sharing and urgent thread lanes, favourite first
@@ -286,11 +288,12 @@ module hlv_lookup
     for (int unsigned lane = 0; lane < NumThreads; lane++) begin
       lane_high_grant[lane] = lane_high_free[lane] &&
           !(favourite_q != 1'(lane) && lane_high_free[1-lane] && lanes_write_clash);
+      lane_takes_reads[lane] = lane_high_grant[lane] && !lane_shares[lane];
     end
 
     // Settle the lookup grants of each thread
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      if (lane_high_grant[lookup_req_i[p].thread] && !lane_shares[lookup_req_i[p].thread]) begin
+      if (lane_takes_reads[lookup_req_i[p].thread]) begin
         leader_grant_c0[p] = leader_behind_lane_c0[p];
       end else begin
         leader_grant_c0[p] = leader_alone_c0[p];
@@ -302,17 +305,18 @@ module hlv_lookup
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       group_grant_c0[p] = leader_grant_c0[p];
       for (int unsigned q = 0; q < p; q++) begin
-        if (admitted_c0[p] && leader_grant_c0[q] && identical[q][p]) begin
+        if (candidate_c0[p] && leader_grant_c0[q] && identical[q][p]) begin
           group_grant_c0[p] = 1'b1;
         end
       end
     end
 
-    // Grant the other thread lanes on what is left, favourite first. A lane
-    // that is not granted ahead of the lookups leaves them their first grants.
+    // Grant the thread lanes that neither share nor are urgent, favourite
+    // first. They wait for every candidate that needs one of their ports,
+    // which also covers a lookup they could share.
     for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_low[lane] = lane_req_i[lane].valid && !lane_req_i[lane].urgent && !lane_shares[lane] &&
-          !(|(lane_read_need[lane] & (walk_read_taken | lookup_read_alone)));
+      lane_low[lane] = lane_req_i[lane].valid && !lane_req_i[lane].urgent &&
+          !(|(lane_read_need[lane] & (walk_read_taken | candidate_need)));
       lane_low_free[lane] = lane_low[lane] && !(|(lane_write_need[lane] &
           (walk_write_taken | (lane_high_grant[1-lane] ? lane_write_need[1-lane] : '0))));
     end
@@ -321,39 +325,47 @@ module hlv_lookup
           !(favourite_q != 1'(lane) && lane_low_free[1-lane] && lanes_write_clash);
     end
 
-    // Collect the ports and slots taken so far
+    // Collect the ports and slots taken by the thread lanes
+    lane_read_taken  = '0;
+    lane_write_taken = '0;
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      if (lane_takes_reads[lane] || lane_low_grant[lane]) begin
+        lane_read_taken |= lane_read_need[lane];
+      end
+      if (lane_high_grant[lane] || lane_low_grant[lane]) begin
+        lane_write_taken |= lane_write_need[lane];
+      end
+    end
+
+    // Grant a walk operation that is not urgent. It waits for every candidate
+    // lookup of its ports, as the thread lanes do.
+    walk_low_grant = lane_req_i[WalkLane].valid && !lane_req_i[WalkLane].urgent &&
+        !(|(lane_read_need[WalkLane] & (candidate_need | lane_read_taken))) &&
+        !(|(lane_write_need[WalkLane] & lane_write_taken));
+
+    // Merge the grants
     lane_grant = '0;
-    lane_ride  = '0;
+    lane_ride = '0;
     for (int unsigned lane = 0; lane < NumThreads; lane++) begin
       lane_grant[lane] = lane_high_grant[lane] || lane_low_grant[lane];
       lane_ride[lane]  = lane_high_grant[lane] && lane_shares[lane];
     end
-    lane_grant[WalkLane] = walk_urgent;
+    lane_grant[WalkLane] = walk_urgent || walk_low_grant;
     lane_read_grant = lane_grant & ~lane_ride;
+  end
+
+  // Collect every read port taken, for the enables
+  always_comb begin
     read_taken = '0;
-    write_taken = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       if (lane_read_grant[lane]) begin
         read_taken |= lane_read_need[lane];
-      end
-      if (lane_grant[lane]) begin
-        write_taken |= lane_write_need[lane];
       end
     end
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       if (leader_grant_c0[p]) begin
         read_taken |= need_c0[p];
       end
-    end
-
-    // Grant a walk operation that is not urgent
-    if (lane_req_i[WalkLane].valid && !lane_req_i[WalkLane].urgent &&
-        !(|(lane_read_need[WalkLane] & read_taken)) &&
-        !(|(lane_write_need[WalkLane] & write_taken))) begin
-      lane_grant[WalkLane] = 1'b1;
-      lane_read_grant[WalkLane] = 1'b1;
-      read_taken |= lane_read_need[WalkLane];
-      write_taken |= lane_write_need[WalkLane];
     end
   end
 
@@ -536,7 +548,7 @@ module hlv_lookup
           hlv_rob_squashed(data_c1_q[p].rob_id, flush_req_i[data_c1_q[p].thread].rob_id);
 
       // Hand the hit line to the confidence unit
-      conf_req_o[p].valid = ctrl_c1_q[p].valid && hit_c1[p] && !kill_c1[p];
+      conf_req_o[p].valid = ctrl_c1_q[p].valid && ctrl_c1_q[p].admitted && hit_c1[p] && !kill_c1[p];
       conf_req_o[p].thread = data_c1_q[p].thread;
       conf_req_o[p].last_value = data_c1_q[p].last_value;
       conf_req_o[p].profile = data_c1_q[p].profile;
@@ -546,8 +558,8 @@ module hlv_lookup
   end
 
   // Drive the value read ports won in the previous cycle. A group reads on its
-  // leader's port only, and the read is not gated by a flush, because other
-  // members of the group may survive it.
+  // leader's port only, and the read is not gated by a flush or by admission,
+  // because other members of the group may survive them.
   logic [NumLanes-1:0][BankBits:0] lane_value_half_bank;
 
   always_comb begin
@@ -626,7 +638,7 @@ module hlv_lookup
 
       kill_c2[p] = flush_req_i[data_c2_q[p].thread].valid &&
           hlv_rob_squashed(data_c2_q[p].rob_id, flush_req_i[data_c2_q[p].thread].rob_id);
-      predicted_c2[p] = hit_c2_q[p] && conf_predict_i[p];
+      predicted_c2[p] = ctrl_c2_q[p].admitted && hit_c2_q[p] && conf_predict_i[p];
 
       // Record the outcome in the VPQ entry
       vpq_result_o[p].valid = ctrl_c2_q[p].valid && ctrl_c2_q[p].admitted && !kill_c2[p];
@@ -823,6 +835,16 @@ module hlv_lookup
       lane_ride_q <= '0;
     end else begin
       lane_ride_q <= lane_ride_o;
+    end
+  end
+
+  // The flat leader choice holds only while overlapping requests need the
+  // same ports
+  for (genvar p = 0; p < NumLookupPorts; p++) begin : g_overlap_assert
+    for (genvar q = 0; q < p; q++) begin : g_lower
+      a_overlap_same_need :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          overlap[q][p] |-> need_c0[q] == need_c0[p]);
     end
   end
 

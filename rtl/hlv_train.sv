@@ -175,17 +175,29 @@ module hlv_train
 
   assign issue[WalkLane] = lane_req_o[WalkLane].valid && lane_grant_i[WalkLane];
   assign walk_issue_o = issue[WalkLane];
-  assign walk_busy_o = issue[WalkLane] || walk_lane_busy;
+  // Count a requesting walk as busy rather than an issued one. The walk ends
+  // only after its last request, so the result is the same without the grant.
+  assign walk_busy_o = walk_req_i.valid || walk_lane_busy;
   assign lane_value_read_o[WalkLane] = '0;
 
-  // Count the cycles the walk operation waits
+  // Count the cycles the walk operation waits; the grant only selects
+  logic [WalkWaitBits-1:0] walk_wait_held;
+
+  always_comb begin
+    if (!lane_req_o[WalkLane].valid) begin
+      walk_wait_held = '0;
+    end else if (walk_wait_q != WalkWait) begin
+      walk_wait_held = walk_wait_q + 1'b1;
+    end else begin
+      walk_wait_held = walk_wait_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_wait_q <= '0;
-    end else if (issue[WalkLane] || !lane_req_o[WalkLane].valid) begin
-      walk_wait_q <= '0;
-    end else if (walk_wait_q != WalkWait) begin
-      walk_wait_q <= walk_wait_q + 1'b1;
+    end else begin
+      walk_wait_q <= issue[WalkLane] ? '0 : walk_wait_held;
     end
   end
 

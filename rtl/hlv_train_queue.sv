@@ -30,31 +30,40 @@ module hlv_train_queue
   localparam logic [WaitBits-1:0] UrgentWait = WaitBits'(Cfg.UrgentWait);
 
   // Input stage
-  logic             [StageSize-1:0] stage_valid_q;
-  hlv_train_entry_t [StageSize-1:0] stage_entry_q;
-  logic             [StageSize-1:0] stage_valid_d;
-  hlv_train_entry_t [StageSize-1:0] stage_entry_d;
+  logic             [StageSize-1:0]                stage_valid_q;
+  hlv_train_entry_t [StageSize-1:0]                stage_entry_q;
+  logic             [StageSize-1:0]                stage_valid_d;
+  hlv_train_entry_t [StageSize-1:0]                stage_entry_d;
 
   // FIFO
-  hlv_train_entry_t [    Depth-1:0] fifo_q;
-  logic             [  PtrBits-1:0] read_ptr_q;
-  logic             [  PtrBits-1:0] write_ptr_q;
-  logic             [ FillBits-1:0] count_q;
-  logic             [ WaitBits-1:0] wait_q;
+  hlv_train_entry_t [    Depth-1:0]                fifo_q;
+  logic             [  PtrBits-1:0]                read_ptr_q;
+  logic             [  PtrBits-1:0]                write_ptr_q;
+  logic             [ FillBits-1:0]                count_q;
+  logic             [ WaitBits-1:0]                wait_q;
 
-  logic                             fifo_empty;
-  logic                             head_valid;
-  logic                             head_suppressed;
-  logic                             pop;
-  logic                             pop_fifo;
-  logic                             pop_stage;
-  logic             [StageSize-1:0] rest_valid;
-  hlv_train_entry_t [StageSize-1:0] rest_entry;
-  logic             [ FillBits-1:0] space;
-  logic             [StageSize-1:0] rest_push;
-  logic             [ FillBits-1:0] push_count;
-  logic             [  PtrBits-1:0] write_ptr_next;
-  logic             [  PtrBits-1:0] write_ptr_after;
+  logic                                            fifo_empty;
+  logic                                            head_valid;
+  logic                                            head_suppressed;
+  logic                                            pop;
+  logic                                            pop_fifo;
+  logic                                            pop_stage;
+  logic             [  PtrBits-1:0]                write_ptr_next;
+
+  // Next state for no pop (index 0) and for a pop (index 1)
+  logic             [          1:0]                pop_fifo_by;
+  logic             [          1:0]                pop_stage_by;
+  logic             [          1:0][StageSize-1:0] rest_valid_by;
+  logic             [          1:0][ FillBits-1:0] space_by;
+  logic             [          1:0][StageSize-1:0] rest_push_by;
+  logic             [          1:0][ FillBits-1:0] push_count_by;
+  logic             [          1:0][          1:0] drop_full_by;
+  logic             [          1:0][  PtrBits-1:0] read_ptr_by;
+  logic             [          1:0][  PtrBits-1:0] write_ptr_by;
+  logic             [          1:0][ FillBits-1:0] count_by;
+  logic             [          1:0][ WaitBits-1:0] wait_by;
+  hlv_train_entry_t [          1:0][    Depth-1:0] fifo_by;
+  hlv_train_entry_t [    Depth-1:0]                fifo_d;
 
   function automatic logic [PtrBits-1:0] ptr_inc(logic [PtrBits-1:0] ptr);
     return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -71,30 +80,63 @@ module hlv_train_queue
   assign urgent_o = request_o && ((wait_q >= UrgentWait) || (count_q >= UrgentLevel));
   assign drop_suppressed_o = head_suppressed && !hold_drop_i;
   assign pop = (issue_i && request_o) || drop_suppressed_o;
-  assign pop_fifo = pop && !fifo_empty;
-  assign pop_stage = pop && fifo_empty;
+  assign pop_fifo = pop_fifo_by[pop];
+  assign pop_stage = pop_stage_by[pop];
+  assign write_ptr_next = ptr_inc(write_ptr_q);
 
-  // Compact the input stage entries left after the pop
+  // Work out both outcomes from the registers alone, so that the issue grant,
+  // which arrives late in the cycle, only selects between them
   always_comb begin
-    rest_valid = stage_valid_q;
-    rest_entry = stage_entry_q;
-    if (pop_stage) begin
-      rest_valid = {1'b0, stage_valid_q[1]};
-      rest_entry = {stage_entry_q[1], stage_entry_q[1]};
+    for (int unsigned popped = 0; popped < 2; popped++) begin
+      pop_fifo_by[popped]   = (popped != 0) && !fifo_empty;
+      pop_stage_by[popped]  = (popped != 0) && fifo_empty;
+
+      // Compact the input stage entries left after the pop
+      rest_valid_by[popped] = stage_valid_q;
+      if (pop_stage_by[popped]) begin
+        rest_valid_by[popped] = {1'b0, stage_valid_q[1]};
+      end
+
+      // Move the rest into the FIFO where it fits
+      space_by[popped] = DepthCount - count_q + FillBits'(pop_fifo_by[popped]);
+      rest_push_by[popped][0] = rest_valid_by[popped][0] && (space_by[popped] != '0);
+      rest_push_by[popped][1] = rest_valid_by[popped][1] && (space_by[popped] > FillBits'(1));
+      push_count_by[popped] = FillBits'(rest_push_by[popped][0]) +
+          FillBits'(rest_push_by[popped][1]);
+      drop_full_by[popped] = 2'(rest_valid_by[popped][0] && !rest_push_by[popped][0]) +
+          2'(rest_valid_by[popped][1] && !rest_push_by[popped][1]);
+
+      // Step the pointers, the count and the wait
+      read_ptr_by[popped] = pop_fifo_by[popped] ? ptr_inc(read_ptr_q) : read_ptr_q;
+      if (rest_push_by[popped][1]) begin
+        write_ptr_by[popped] = ptr_inc(write_ptr_next);
+      end else if (rest_push_by[popped][0]) begin
+        write_ptr_by[popped] = write_ptr_next;
+      end else begin
+        write_ptr_by[popped] = write_ptr_q;
+      end
+      count_by[popped] = count_q - FillBits'(pop_fifo_by[popped]) + push_count_by[popped];
+      if ((popped != 0) || !head_valid) begin
+        wait_by[popped] = '0;
+      end else if (wait_q != UrgentWait) begin
+        wait_by[popped] = wait_q + 1'b1;
+      end else begin
+        wait_by[popped] = wait_q;
+      end
+
+      // Write the FIFO; a pop from the input stage moves its second entry first
+      fifo_by[popped] = fifo_q;
+      if (rest_push_by[popped][0]) begin
+        fifo_by[popped][write_ptr_q] = pop_stage_by[popped] ? stage_entry_q[1] : stage_entry_q[0];
+      end
+      if (rest_push_by[popped][1]) begin
+        fifo_by[popped][write_ptr_next] = stage_entry_q[1];
+      end
     end
   end
 
-  // Move the rest into the FIFO where it fits
-  always_comb begin
-    space = DepthCount - count_q + FillBits'(pop_fifo);
-    rest_push[0] = rest_valid[0] && (space != '0);
-    rest_push[1] = rest_valid[1] && (space > FillBits'(1));
-    push_count = FillBits'(rest_push[0]) + FillBits'(rest_push[1]);
-    drop_full_o = 2'(rest_valid[0] && !rest_push[0]) + 2'(rest_valid[1] && !rest_push[1]);
-    write_ptr_next = ptr_inc(write_ptr_q);
-    write_ptr_after = rest_push[1] ?
-        ptr_inc(write_ptr_next) : (rest_push[0] ? write_ptr_next : write_ptr_q);
-  end
+  assign drop_full_o = drop_full_by[pop];
+  assign fifo_d = fifo_by[pop];
 
   // Load the pushes of this thread, oldest first
   always_comb begin
@@ -124,29 +166,16 @@ module hlv_train_queue
     end else begin
       stage_valid_q <= stage_valid_d;
       stage_entry_q <= stage_entry_d;
-      if (pop_fifo) begin
-        read_ptr_q <= ptr_inc(read_ptr_q);
-      end
-      write_ptr_q <= write_ptr_after;
-      count_q <= count_q - FillBits'(pop_fifo) + push_count;
-
-      // Count the cycles the head waits
-      if (pop || !head_valid) begin
-        wait_q <= '0;
-      end else if (wait_q != UrgentWait) begin
-        wait_q <= wait_q + 1'b1;
-      end
+      read_ptr_q <= read_ptr_by[pop];
+      write_ptr_q <= write_ptr_by[pop];
+      count_q <= count_by[pop];
+      wait_q <= wait_by[pop];
     end
   end
 
   // FIFO storage needs no reset because the count guards it
   always_ff @(posedge clk_i) begin
-    if (rest_push[0]) begin
-      fifo_q[write_ptr_q] <= rest_entry[0];
-    end
-    if (rest_push[1]) begin
-      fifo_q[write_ptr_next] <= rest_entry[1];
-    end
+    fifo_q <= fifo_d;
   end
 
   // Assertions
@@ -179,10 +208,10 @@ module hlv_train_queue
     end else begin
       cycle_q <= cycle_q + 1;
       stage_stamp_q <= {2{cycle_q}};
-      if (rest_push[0]) begin
+      if (rest_push_by[pop][0]) begin
         fifo_stamp_q[write_ptr_q] <= rest_stamp[0];
       end
-      if (rest_push[1]) begin
+      if (rest_push_by[pop][1]) begin
         fifo_stamp_q[write_ptr_next] <= rest_stamp[1];
       end
     end

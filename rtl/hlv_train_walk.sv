@@ -10,10 +10,7 @@ module hlv_train_walk
     input logic clk_i,
     input logic rst_ni,
     input logic issue_i,
-    // The valid bit is consumed by the issue logic
-    /* verilator lint_off UNUSEDSIGNAL */
     input hlv_walk_req_t walk_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
     input hlv_train_pending_t [NumLanes-1:0] pending_i,
     input hlv_train_meta_write_t [NumLanes-1:0] landing_meta_i,
@@ -47,8 +44,10 @@ module hlv_train_walk
       s1_partition_q <= 1'b0;
       s1_domains_q <= '0;
     end else begin
+      // Load the request whenever it is offered, so that the late grant drives
+      // only the valid bit. S1 uses the fields only while valid.
       s1_valid_q <= issue_i;
-      if (issue_i) begin
+      if (walk_i.valid) begin
         s1_set_q <= walk_i.set;
         s1_partition_q <= walk_i.partition;
         s1_domains_q <= walk_i.domains;

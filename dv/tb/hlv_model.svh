@@ -525,6 +525,12 @@ class hlv_model;
         iso_values.exists(isolation_key(rec.req.thread, rec.req.domain, rec.set, rec.tag, value));
   endfunction
 
+  function string taker_text(int state);
+    if (state == -1) return "killed by a flush";
+    if (state == -2) return "admitted";
+    return reason_name(state);
+  endfunction
+
   // Response check of one port
   function void check_response(int port, hlv_lookup_rsp_t rsp);
     int found;
@@ -672,11 +678,15 @@ class hlv_model;
     hit_gen = 0;
     if (rec.conflict_exact) begin
       sb.check(rsp.reason == ReasonBankConflict, $sformatf(
-               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) lost its read port to a lower port, reason %s",
+               "port %0d: lookup of cycle %0d (thread %0d pc 0x%0h) lost its read port to port %0d (%s), reason %s",
                port,
                rec.cycle,
                t,
                rec.req.pc,
+               rec.taker_port,
+               taker_text(
+                   rec.taker_state
+               ),
                reason_name(
                    rsp.reason
                )
@@ -772,8 +782,14 @@ class hlv_model;
   // Identical lookups of one cycle get one outcome
   function void check_groups(tb_outputs_t out);
     foreach (inflight[i]) begin
+      bit leader_live;
       if (inflight[i].cycle != cycle - 3 || inflight[i].killed) continue;
       if (inflight[i].group_leader == inflight[i].port) continue;
+      leader_live = 0;
+      foreach (inflight[j])
+      if (inflight[j].cycle == cycle - 3 && inflight[j].port == inflight[i].group_leader)
+        leader_live = !inflight[j].killed;
+      if (!leader_live) continue;
       begin
         hlv_lookup_rsp_t a;
         hlv_lookup_rsp_t b;
@@ -1183,7 +1199,14 @@ class hlv_model;
                               bit [RobIdBits-1:0] flush_id[NumThreads], bit init_busy);
     tb_lookup_t rec;
     bit [15:0] taken[NumThreads];
-    int leader_of_group[$];
+    bit arbitrated[NumLookupPorts];
+    bit leads[NumLookupPorts];
+    bit lost[NumLookupPorts];
+    int record[NumLookupPorts];
+    int live_leader[NumLookupPorts];
+    bit [8+TagBits-1:0] line_key[NumLookupPorts];
+    int owner[NumThreads][16];
+    int taker[NumLookupPorts];
     for (int t = 0; t < NumThreads; t++) begin
       taken[t] = '0;
       lookup_ports[t] = '0;
@@ -1194,6 +1217,8 @@ class hlv_model;
       hlv_lookup_req_t rq;
       int t;
       rq = in.lookup[p];
+      record[p] = -1;
+      arbitrated[p] = rq.valid && enable && !init_busy;
       if (!rq.valid) continue;
       t = rq.thread;
       if (flush_valid[t] && rob_squashed(rq.rob_id, flush_id[t])) continue;
@@ -1221,37 +1246,64 @@ class hlv_model;
         used[t]++;
       end
       inflight.push_back(rec);
+      record[p] = inflight.size() - 1;
       lookups_of_cycle.push_back(inflight.size() - 1);
     end
 
-    // Groups of identical lookups and same-thread port conflicts
-    foreach (lookups_of_cycle[a]) begin
-      int ia;
+    // Ports go to every request of an enabled block, also to one that is killed, suppressed or
+    // refused an entry in this cycle, because the block assigns them before those checks
+    for (int a = 0; a < NumLookupPorts; a++) begin
+      hlv_lookup_req_t ra;
       bit [15:0] needs;
-      ia = lookups_of_cycle[a];
-      if (!inflight[ia].admitted) continue;
-      for (int b = 0; b < a; b++) begin
-        int ib;
-        ib = lookups_of_cycle[b];
-        if (inflight[ib].admitted && inflight[ib].group_leader == inflight[ib].port &&
-            inflight[ib].req.thread == inflight[ia].req.thread &&
-            inflight[ib].req.domain == inflight[ia].req.domain &&
-            inflight[ib].set == inflight[ia].set && inflight[ib].tag == inflight[ia].tag) begin
-          inflight[ia].group_leader   = inflight[ib].port;
-          inflight[ia].conflict_exact = inflight[ib].conflict_exact;
-          break;
+      int leader;
+      leads[a] = 0;
+      lost[a] = 0;
+      live_leader[a] = -1;
+      if (!arbitrated[a]) continue;
+      ra = in.lookup[a];
+      line_key[a] = {pc_set(ra.pc), pc_tag(ra.pc)};
+      needs = port_needs(pc_bank(ra.pc), ra.thread, sharing);
+      lookup_ports[ra.thread] |= needs;
+
+      // Join the group of an identical lower request
+      leader = -1;
+      for (int b = 0; b < a && leader < 0; b++) begin
+        if (arbitrated[b] && leads[b] && in.lookup[b].thread == ra.thread &&
+            in.lookup[b].domain == ra.domain && line_key[b] == line_key[a])
+          leader = b;
+      end
+      taker[a] = -1;
+      if (leader >= 0) begin
+        lost[a] = lost[leader];
+        taker[a] = taker[leader];
+        live_leader[a] = live_leader[leader];
+      end else begin
+        leads[a] = 1;
+        if ((taken[ra.thread] & needs) != 0) begin
+          lost[a] = 1;
+          for (int h = 15; h >= 0; h--)
+          if (needs[h] && taken[ra.thread][h]) taker[a] = owner[ra.thread][h];
+        end else begin
+          taken[ra.thread] |= needs;
+          for (int h = 0; h < 16; h++) if (needs[h]) owner[ra.thread][h] = a;
+          read_groups.push_back({ra.thread, ra.domain, line_key[a]});
         end
       end
-      if (inflight[ia].group_leader != inflight[ia].port) continue;
-      needs = port_needs(pc_bank(inflight[ia].req.pc), inflight[ia].req.thread, sharing);
-      if ((taken[inflight[ia].req.thread] & needs) != 0) inflight[ia].conflict_exact = 1;
-      else begin
-        taken[inflight[ia].req.thread] |= needs;
-        read_groups.push_back(
-            {inflight[ia].req.thread, inflight[ia].req.domain, inflight[ia].set, inflight[ia].tag});
+
+      // Responses of a group are compared with its lowest admitted member
+      if (record[a] < 0) continue;
+      inflight[record[a]].conflict_exact = lost[a];
+      if (lost[a]) begin
+        inflight[record[a]].taker_port = taker[a];
+        if (record[taker[a]] < 0) inflight[record[a]].taker_state = -1;
+        else if (inflight[record[taker[a]]].admitted) inflight[record[a]].taker_state = -2;
+        else inflight[record[a]].taker_state = int'(inflight[record[taker[a]]].base_reason);
       end
+      if (!inflight[record[a]].admitted) continue;
+      if (live_leader[a] < 0) live_leader[a] = a;
+      inflight[record[a]].group_leader = live_leader[a];
+      if (leader >= 0 && live_leader[leader] < 0) live_leader[leader] = a;
     end
-    for (int t = 0; t < NumThreads; t++) lookup_ports[t] = taken[t];
   endfunction
 
   // Conflicts with training become known once the queues have stepped

@@ -268,6 +268,8 @@ package hlv_tb_pkg;
     bit has_base_reason;
     bit suppress_ambiguous;
     bit conflict_exact;
+    int taker_port;
+    int taker_state;
     bit conflict_possible;
     bit last_value;
     bit profile;

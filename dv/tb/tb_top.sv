@@ -320,6 +320,7 @@ module tb_top;
   `include "hlv_tests.svh"
   `include "hlv_tests_ctx.svh"
   `include "hlv_tests_train.svh"
+  `include "hlv_tests_lookup.svh"
 
   // Test selection
   initial begin
