@@ -68,12 +68,16 @@ test_for() {
     rtl/hlv_ctx_walk.sv) echo "top:walk_|mode_sharing|mode_partition" ;;
     rtl/hlv_ctx.sv) echo "top:regs_reset|mode_|reset_alone|smoke" ;;
     rtl/hlv_conf.sv) echo "top:random_partitioned|mode_profile|train_counter_floor" ;;
-    *) echo "top:random_partitioned|random_shared|f4_|f11_" ;;
+    *) echo "top:random_partitioned|random_shared|f4_|f11_|walk_invalidate|lookup_ports" ;;
   esac
 }
 
 all=$(mktemp)
-candidates >"$all"
+candidates | while IFS=$'\t' read -r kind file line op; do
+  if ! grep -qF -- "$(printf '\t%s\t%s\t' "$file" "$line")" "$table" 2>/dev/null; then
+    printf '%s\t%s\t%s\t%s\n' "$kind" "$file" "$line" "$op"
+  fi
+done >"$all"
 half=$((count / 2))
 random_source() { yes "$seed" | head -c 1048576; }
 {
@@ -85,7 +89,7 @@ if [ ! -f "$table" ]; then
   printf '# Deliberate test bugs, drawn by dv/mutants/draw.sh. Each row is applied to a copy of the RTL by dv/mutants/run.sh and must make its test fail.\n' >"$table"
   printf 'id\tkind\tfile\tline\ttest\told\tnew\n' >>"$table"
 fi
-next=$(($(grep -c '^M' "$table") + 1))
+next=$(($(grep '^M' "$table" | tail -1 | cut -c2-3 | sed 's/^0//') + 1))
 while IFS=$'\t' read -r kind file line op; do
   old=$(sed -n "${line}p" "$file")
   new=$(mutate "$op" "$old")
