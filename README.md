@@ -64,5 +64,18 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and
-OpenROAD-flow-scripts in `$FLOW_HOME` for `make synth`.
+| `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
+
+`make ci` runs `lint`, `test`, `elab` and `mutants`; this is the test command
+of the repository, and `.ci/run` calls it. The tools are Verilator 5.052,
+slang, Yosys with `read_slang`, and OpenROAD-flow-scripts in `$FLOW_HOME` for
+`make synth`.
+
+Load traces come from the team's own RISC-V programs in `dv/tests/cases/`,
+built with gcc-riscv64-unknown-elf. Spike is not served by any package
+registry reachable here, so the commit log comes from Debian's qemu-user
+(`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which logs the registers
+before every instruction; `dv/workloads/commit_loads.py` takes each load's
+PC, value and distance from the previous load from that log. The traces are
+committed with their generator, and `make workloads` rebuilds them (it needs
+the packages gcc-riscv64-unknown-elf and qemu-user).
