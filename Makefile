@@ -8,9 +8,9 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: ci lint test elab synth workloads targets mutants clean
+.PHONY: ci lint test elab formal synth workloads targets mutants clean
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # Lint both shipped builds: the full-size block and the layout configuration
 lint:
@@ -54,6 +54,9 @@ targets:
 
 mutants:
 	BUILD_DIR=$(BUILD)/mutants dv/mutants/run.sh
+
+formal:
+	BUILD_DIR=$(BUILD)/formal formal/run.sh
 
 clean:
 	rm -rf $(BUILD)
