@@ -125,9 +125,46 @@ requirements are:
    * - A queued update is written or dropped within the bound
      - ``a_update_bound`` in ``hlv_train_queue``
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys at ``HlvCfgFormal`` (4 VPQ entries per thread,
+4 sets, 4-entry training queues). Each property is restated as a clocked
+single-expression assertion in a harness under ``formal/``, next to a cover
+statement that shows it is not vacuous.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Result and scope
+   * - ``vpq_pdr``
+     - Every VPQ entry is held exactly while a shadow built from the
+       specification holds it, and is freed at most once, by the commit or
+       flush that the specification names. Proved by PDR
+   * - ``flush_thread0``, ``flush_thread1``
+     - Two copies of the VPQ and validation that differ only in a flush of
+       the other thread keep equal entries and outputs for the observed
+       thread. Proved by PDR
+   * - ``isolation_induction``
+     - A prediction of ``hlv_lookup`` with ``hlv_conf`` comes from a snapshot
+       line whose owner, domain and tag match the request. Proved by
+       k-induction (depth 6), assuming at most one matching line per set
+   * - ``train_bound_pdr``, ``train_bound_bmc``, ``train_order``,
+       ``train_lane``
+     - A queued update is written or dropped within 34 cycles of its
+       commit, the bound of ``a_update_bound`` at this configuration,
+       assuming an arbiter that refuses an urgent update at most twice in a
+       row. Proved by PDR, and by BMC to depth 45
+   * - ``arbiter_pdr``
+     - ``hlv_lookup`` refuses an urgent update at most twice in a row.
+       Proved by PDR
+
 Not covered
 -----------
 
-Line, branch and cover-point coverage is not collected yet, and the formal
-proofs at the small configuration are not part of ``make test``. The
-known-issues list of the README names every check that is missing or unmet.
+Line, branch and cover-point coverage is not collected yet. The isolation
+proof works at ``hlv_lookup`` and ``hlv_conf``, not at ``hlv_top``, and no
+proof runs at the default size. The known-issues list of the README names
+every check that is missing or unmet.

@@ -64,10 +64,11 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
 
+| `make formal` | SymbiYosys proofs of the required properties at the formal configuration |
 | `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
 
-`make ci` runs `lint`, `test`, `elab` and `mutants`; this is the test command
-of the repository, and `.ci/run` calls it. The tools are Verilator 5.052,
+`make ci` runs `lint`, `test`, `elab`, `formal` and `mutants`. It is the test
+command of the repository, and `.ci/run` calls it. The tools are Verilator 5.052,
 slang, Yosys with `read_slang`, and OpenROAD-flow-scripts in `$FLOW_HOME` for
 `make synth`.
 
