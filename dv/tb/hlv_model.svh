@@ -44,7 +44,9 @@ class hlv_model;
   tb_update_t arrivals_next[$];
   tb_update_t arrivals_now[$];
 
-  // Queue occupancy bounds: variant 0 drains as fast as possible, variant 1 as slowly
+  // Queue occupancy bounds: variant 0 drains as fast as possible, variant 1 as slowly. Variant 1
+  // bounds the drops only together with the issue-rule drain below, and alone (shared mode, walk)
+  // it can miss a drop that the rules allow
   tb_queue_item_t sim_fifo[NumThreads][2][$];
   tb_queue_item_t sim_stage[NumThreads][2][$];
   int sim_head_seq[NumThreads][2];
@@ -1126,7 +1128,10 @@ class hlv_model;
         count(t, CntDropQueueFull);
         last_drop_event[t] = cycle;
       end else begin
-        if (dropped[1]) begin
+        // Count a drop of the issue-rule drain as possible too. The slow drain is no upper bound
+        // on occupancy, because after dropping an update that the rules keep it holds one fewer,
+        // and its other head can issue in a cycle in which the rules make the head wait
+        if (dropped[1] || (spec_valid[t] && spec_dropped)) begin
           u.maybe_dropped = 1;
           count_maybe(t, CntDropQueueFull);
           stat_maybe_drops[t]++;
