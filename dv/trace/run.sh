@@ -2,7 +2,7 @@
 # Trace-driven measurement of the throughput, drop and isolation targets
 set -uo pipefail
 
-root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
+root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 build=${BUILD_DIR:-$root/build/trace}
 cases=dv/tests/cases

@@ -2,7 +2,7 @@
 # Workload build and load-trace generation
 set -euo pipefail
 
-root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
+root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build/workloads}
 cases=$root/dv/tests/cases
 flags=(-march=rv64imc -mabi=lp64 -O2 -nostdlib -nostartfiles -ffreestanding -fno-builtin -static)

@@ -80,3 +80,56 @@ before every instruction; `dv/workloads/commit_loads.py` takes each load's
 PC, value and distance from the previous load from that log. The traces are
 committed with their generator, and `make workloads` rebuilds them (it needs
 the packages gcc-riscv64-unknown-elf and qemu-user).
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +242 ps | `make synth` |
+| Standard cells and macros, full size | | 388,707 instances, 224 macros, 96,477 um2 | `make synth` |
+| Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
+| Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 1.87 | `make targets` |
+| Committed loads dropped from training, partitioned, six trace pairs | below 1% | 0.00% on all | `make targets` |
+| Committed loads dropped, shared, saturated commits | below 1% | 3.1% to 9.0% | `make targets` |
+| Committed loads dropped, both modes, paced commits | below 1% | 0.00% on all | `make targets` |
+| Thread 0 coverage and accuracy beside the stream, partitioned | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
+| The same, shared with caps of 2, saturated commits | within 5 points | up to 8.43 and 28.87 | `make targets` |
+| The same, shared with caps of 2, paced commits | within 5 points | up to 0.10 and 1.23 | `make targets` |
+| Top-level, unit and formal checks | all pass | all pass | `make ci` |
+
+The trace runs drive both threads from the load traces, each thread paired
+with a different program. The saturated runs commit one load per thread
+every cycle, which is exactly the training rate of one thread. The paced runs
+commit each load after the instructions before it, at two instructions per
+thread per cycle, which gives 0.39 to 0.91 loads per cycle. The synthesis
+figure comes from hierarchical synthesis with the stock flow, timed with no
+wire load and with reset recovery not yet timed.
+
+## Known issues
+
+- Shared mode misses three targets when both threads commit a load every
+  cycle: 1.87 trains per cycle, 3.1% to 9.0% of committed loads dropped, and
+  isolation beside the stream on list_walk (8.43 and 28.87 points), strings
+  (accuracy 9.53) and table_lookup (6.50 and 8.51). The two threads then
+  share only the write port of each half-bank, and the loser of a contest
+  cannot catch up because commits arrive at the full training rate. Two
+  changes were made against it (one-half updates for matched lines, and
+  updates that share a lookup's reads). The paced runs meet every target, and
+  below about 0.8 committed loads per cycle per thread no update is dropped.
+- The block has 224 macros (about 52,800 um2) instead of the 128 of the first
+  plan, because each thread has its own read copy of the meta and value
+  arrays, and about 389,000 cells instead of roughly 100,000.
+- Line, branch and cover-point coverage (`make coverage`) is not built.
+- `make pnr` (layout at `HlvCfgLayout`) and the gate-level simulation of the
+  synthesized netlist in Icarus have not been run.
+- The isolation proof covers `hlv_lookup` with `hlv_conf` and assumes at most
+  one matching line per set. No proof runs at the default size.
+- The random shared-mode tests check about an eighth of their responses
+  exactly, because the model widens its window whenever both threads train
+  one set. The walk tests check the table loosely after each invalidation.
+- No test loads an event counter near its 32-bit carry, so the upper 16 bits
+  are read only as zero. The mutant of the holding register (M01) is waived
+  for that reason.- In shared mode and during a walk, the model's upper bound on queue-full
+  drops comes from a conservative drain estimate that can miss a drop the
+  specification allows, which would show as a false failure, not a missed
+  bug.
