@@ -60,15 +60,15 @@ package hlv_pkg;
   } hlv_cfg_t;
 
   localparam hlv_cfg_t HlvCfgDefault = '{
-    SetBits: 8,
-    BankBits: 3,
-    VpqPerThread: 32,
-    VpqReserved: 16,
-    TrainQueueDepth: 16,
-    UrgentLevel: 12,
-    UrgentWait: 8,
-    WalkWait: 8,
-    CapReset: 2
+      SetBits: 8,
+      BankBits: 3,
+      VpqPerThread: 32,
+      VpqReserved: 16,
+      TrainQueueDepth: 16,
+      UrgentLevel: 12,
+      UrgentWait: 8,
+      WalkWait: 8,
+      CapReset: 2
   };
 
   // Alternative configurations, used by the formal and layout builds
@@ -76,28 +76,28 @@ package hlv_pkg;
 
   // Small enough for proofs, large enough that every collision still occurs
   localparam hlv_cfg_t HlvCfgFormal = '{
-    SetBits: 2,
-    BankBits: 1,
-    VpqPerThread: 4,
-    VpqReserved: 2,
-    TrainQueueDepth: 4,
-    UrgentLevel: 3,
-    UrgentWait: 2,
-    WalkWait: 2,
-    CapReset: 2
+      SetBits: 2,
+      BankBits: 1,
+      VpqPerThread: 4,
+      VpqReserved: 2,
+      TrainQueueDepth: 4,
+      UrgentLevel: 3,
+      UrgentWait: 2,
+      WalkWait: 2,
+      CapReset: 2
   };
 
   // Layout configuration, sized under the flow's whole-block cell limit
   localparam hlv_cfg_t HlvCfgLayout = '{
-    SetBits: 4,
-    BankBits: 1,
-    VpqPerThread: 4,
-    VpqReserved: 2,
-    TrainQueueDepth: 4,
-    UrgentLevel: 3,
-    UrgentWait: 8,
-    WalkWait: 8,
-    CapReset: 2
+      SetBits: 4,
+      BankBits: 1,
+      VpqPerThread: 4,
+      VpqReserved: 2,
+      TrainQueueDepth: 4,
+      UrgentLevel: 3,
+      UrgentWait: 8,
+      WalkWait: 8,
+      CapReset: 2
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -392,9 +392,9 @@ package hlv_pkg;
   // Hashes
   function automatic logic [TagBits-1:0] hlv_tag_fold(logic [PcBits-1:0] pc, int unsigned set_bits);
     logic [7*TagBits-1:0] upper;
-    logic [TagBits-1:0] tag;
+    logic [  TagBits-1:0] tag;
     upper = {{(7 * TagBits - PcBits) {1'b0}}, pc >> (set_bits + 1)};
-    tag = '0;
+    tag   = '0;
     for (int unsigned chunk = 0; chunk < 7; chunk++) begin
       tag ^= upper[chunk*TagBits+:TagBits];
     end

@@ -3,36 +3,36 @@
 module hlv_top
   import hlv_pkg::*;
 #(
-  parameter hlv_cfg_t Cfg = HlvCfgDefault,
-  parameter type lookup_req_t = hlv_lookup_req_t,
-  parameter type lookup_rsp_t = hlv_lookup_rsp_t,
-  parameter type wb_req_t = hlv_wb_req_t,
-  parameter type mispredict_t = hlv_mispredict_t,
-  parameter type commit_req_t = hlv_commit_req_t,
-  parameter type flush_req_t = hlv_flush_req_t
+    parameter hlv_cfg_t Cfg = HlvCfgDefault,
+    parameter type lookup_req_t = hlv_lookup_req_t,
+    parameter type lookup_rsp_t = hlv_lookup_rsp_t,
+    parameter type wb_req_t = hlv_wb_req_t,
+    parameter type mispredict_t = hlv_mispredict_t,
+    parameter type commit_req_t = hlv_commit_req_t,
+    parameter type flush_req_t = hlv_flush_req_t
 ) (
-  input  logic                                     clk_i,
-  /* verilator lint_off SYNCASYNCNET */
-  // The assertions' disable iff reads the asynchronous reset
-  input  logic                                     rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
-  output logic                                     ready_o,
-  input  lookup_req_t [NumLookupPorts-1:0]         lookup_req_i,
-  output lookup_rsp_t [NumLookupPorts-1:0]         lookup_rsp_o,
-  input  wb_req_t     [    NumWbPorts-1:0]         wb_req_i,
-  output mispredict_t [    NumThreads-1:0]         mispredict_o,
-  input  commit_req_t [NumCommitPorts-1:0]         commit_req_i,
-  input  flush_req_t  [    NumThreads-1:0]         flush_req_i,
-  input  logic                                     psel_i,
-  input  logic                                     penable_i,
-  input  logic                                     pwrite_i,
-  input  logic        [   ApbAddrBits-1:0]         paddr_i,
-  input  logic        [   ApbDataBits-1:0]         pwdata_i,
-  input  logic        [ ApbDataBits/8-1:0]         pstrb_i,
-  input  logic        [               2:0]         pprot_i,
-  output logic                                     pready_o,
-  output logic        [   ApbDataBits-1:0]         prdata_o,
-  output logic                                     pslverr_o
+    input  logic                             clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                             ready_o,
+    input  lookup_req_t [NumLookupPorts-1:0] lookup_req_i,
+    output lookup_rsp_t [NumLookupPorts-1:0] lookup_rsp_o,
+    input  wb_req_t     [    NumWbPorts-1:0] wb_req_i,
+    output mispredict_t [    NumThreads-1:0] mispredict_o,
+    input  commit_req_t [NumCommitPorts-1:0] commit_req_i,
+    input  flush_req_t  [    NumThreads-1:0] flush_req_i,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic        [   ApbAddrBits-1:0] paddr_i,
+    input  logic        [   ApbDataBits-1:0] pwdata_i,
+    input  logic        [ ApbDataBits/8-1:0] pstrb_i,
+    input  logic        [               2:0] pprot_i,
+    output logic                             pready_o,
+    output logic        [   ApbDataBits-1:0] prdata_o,
+    output logic                             pslverr_o
 );
 
   localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg);
@@ -65,43 +65,43 @@ module hlv_top
   end
 
   // Modes and context
-  hlv_mode_t                   mode;
-  logic                        init_busy;
-  logic     [  NumDomains-1:0] suppress;
-  logic                        init_meta;
-  logic                        init_counter;
-  logic     [CounterRowBits-1:0] init_row;
-  hlv_walk_req_t               walk_req;
-  logic                        walk_issue;
-  logic                        walk_busy;
+  hlv_mode_t mode;
+  logic init_busy;
+  logic [NumDomains-1:0] suppress;
+  logic init_meta;
+  logic init_counter;
+  logic [CounterRowBits-1:0] init_row;
+  hlv_walk_req_t walk_req;
+  logic walk_issue;
+  logic walk_busy;
 
   // Lookup to VPQ
-  hlv_vpq_alloc_t  [NumLookupPorts-1:0]                 vpq_alloc;
-  logic            [NumLookupPorts-1:0]                 vpq_grant;
-  logic            [NumLookupPorts-1:0][VpqIdxBits-1:0] vpq_idx;
-  hlv_vpq_result_t [NumLookupPorts-1:0]                 vpq_result;
+  hlv_vpq_alloc_t [NumLookupPorts-1:0] vpq_alloc;
+  logic [NumLookupPorts-1:0] vpq_grant;
+  logic [NumLookupPorts-1:0][VpqIdxBits-1:0] vpq_idx;
+  hlv_vpq_result_t [NumLookupPorts-1:0] vpq_result;
 
   // Validation to VPQ
-  logic          [NumWbPorts-1:0][VpqIdxBits-1:0] view_idx;
-  hlv_vpq_view_t [NumWbPorts-1:0]                 view;
-  hlv_vpq_wb_t   [NumWbPorts-1:0]                 vpq_wb;
+  logic [NumWbPorts-1:0][VpqIdxBits-1:0] view_idx;
+  hlv_vpq_view_t [NumWbPorts-1:0] view;
+  hlv_vpq_wb_t [NumWbPorts-1:0] vpq_wb;
 
   // VPQ to training
   hlv_train_push_t [NumCommitPorts-1:0] train_push;
 
   // Training lanes and the arbiter
-  hlv_lane_req_t        [NumLanes-1:0] lane_req;
-  logic                 [NumLanes-1:0] lane_grant;
-  logic                 [NumLanes-1:0] lane_ride;
+  hlv_lane_req_t [NumLanes-1:0] lane_req;
+  logic [NumLanes-1:0] lane_grant;
+  logic [NumLanes-1:0] lane_ride;
   hlv_lane_value_read_t [NumLanes-1:0] lane_value_read;
 
   // Table read ports
-  logic       [NumReadCopies-1:0][NumHalfBanks-1:0]                  meta_rd_en;
-  logic       [NumReadCopies-1:0][NumHalfBanks-1:0][    RowBits-1:0] meta_rd_row;
-  hlv_meta_t  [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data;
-  logic       [NumReadCopies-1:0][NumHalfBanks-1:0]                  value_rd_en;
-  logic       [NumReadCopies-1:0][NumHalfBanks-1:0][      RowBits:0] value_rd_row;
-  hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0]                 value_rd_data;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] meta_rd_en;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits-1:0] meta_rd_row;
+  hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row;
+  hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data;
 
   // Table writes
   hlv_hb_write_t [NumHalfBanks-1:0] table_write;
@@ -120,24 +120,24 @@ module hlv_top
   hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write;
 
   // Lookup to confidence
-  hlv_conf_req_t [NumLookupPorts-1:0]                conf_req;
-  hlv_values_t   [NumLookupPorts-1:0]                conf_values;
-  logic          [NumLookupPorts-1:0]                conf_predict;
-  logic          [NumLookupPorts-1:0][ValueBits-1:0] conf_value;
+  hlv_conf_req_t [NumLookupPorts-1:0] conf_req;
+  hlv_values_t [NumLookupPorts-1:0] conf_values;
+  logic [NumLookupPorts-1:0] conf_predict;
+  logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value;
 
   // Training to allocation
-  hlv_victim_req_t [NumThreads-1:0]                    victim_req;
-  hlv_victim_rsp_t [NumThreads-1:0]                    victim_rsp;
-  hlv_nru_touch_t  [NumThreads-1:0]                    nru_touch;
-  logic            [NumThreads-1:0]                    occupancy_add;
-  logic            [NumThreads-1:0][              2:0] occupancy_sub;
-  logic            [NumThreads-1:0][OccupancyBits-1:0] occupancy;
+  hlv_victim_req_t [NumThreads-1:0] victim_req;
+  hlv_victim_rsp_t [NumThreads-1:0] victim_rsp;
+  hlv_nru_touch_t [NumThreads-1:0] nru_touch;
+  logic [NumThreads-1:0] occupancy_add;
+  logic [NumThreads-1:0][2:0] occupancy_sub;
+  logic [NumThreads-1:0][OccupancyBits-1:0] occupancy;
 
   // Events
-  hlv_lookup_event_t   [NumLookupPorts-1:0] lookup_event;
-  hlv_commit_event_t   [NumCommitPorts-1:0] commit_event;
-  hlv_wb_error_event_t [    NumWbPorts-1:0] wb_error_event;
-  hlv_train_event_t    [    NumThreads-1:0] train_event;
+  hlv_lookup_event_t [NumLookupPorts-1:0] lookup_event;
+  hlv_commit_event_t [NumCommitPorts-1:0] commit_event;
+  hlv_wb_error_event_t [NumWbPorts-1:0] wb_error_event;
+  hlv_train_event_t [NumThreads-1:0] train_event;
 
   // Counter copies: lookup ports take copies 0 to 2, training takes copy 3
   always_comb begin
@@ -156,187 +156,187 @@ module hlv_top
   end
 
   hlv_ctx #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_ctx (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pwrite_i        (pwrite_i),
-    .paddr_i         (paddr_i),
-    .pwdata_i        (pwdata_i),
-    .pstrb_i         (pstrb_i),
-    .pprot_i         (pprot_i),
-    .pready_o        (pready_o),
-    .prdata_o        (prdata_o),
-    .pslverr_o       (pslverr_o),
-    .ready_o         (ready_o),
-    .mode_o          (mode),
-    .init_busy_o     (init_busy),
-    .suppress_o      (suppress),
-    .init_meta_o     (init_meta),
-    .init_counter_o  (init_counter),
-    .init_row_o      (init_row),
-    .walk_req_o      (walk_req),
-    .walk_issue_i    (walk_issue),
-    .walk_busy_i     (walk_busy),
-    .lookup_event_i  (lookup_event),
-    .commit_event_i  (commit_event),
-    .wb_error_event_i(wb_error_event),
-    .train_event_i   (train_event),
-    .occupancy_i     (occupancy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .ready_o         (ready_o),
+      .mode_o          (mode),
+      .init_busy_o     (init_busy),
+      .suppress_o      (suppress),
+      .init_meta_o     (init_meta),
+      .init_counter_o  (init_counter),
+      .init_row_o      (init_row),
+      .walk_req_o      (walk_req),
+      .walk_issue_i    (walk_issue),
+      .walk_busy_i     (walk_busy),
+      .lookup_event_i  (lookup_event),
+      .commit_event_i  (commit_event),
+      .wb_error_event_i(wb_error_event),
+      .train_event_i   (train_event),
+      .occupancy_i     (occupancy)
   );
 
   hlv_lookup #(
-    .Cfg         (Cfg),
-    .lookup_req_t(lookup_req_t),
-    .lookup_rsp_t(lookup_rsp_t),
-    .flush_req_t (flush_req_t)
+      .Cfg         (Cfg),
+      .lookup_req_t(lookup_req_t),
+      .lookup_rsp_t(lookup_rsp_t),
+      .flush_req_t (flush_req_t)
   ) u_lookup (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .lookup_req_i     (lookup_req),
-    .lookup_rsp_o     (lookup_rsp_o),
-    .flush_req_i      (flush_req),
-    .mode_i           (mode),
-    .init_busy_i      (init_busy),
-    .suppress_i       (suppress),
-    .vpq_alloc_o      (vpq_alloc),
-    .vpq_grant_i      (vpq_grant),
-    .vpq_idx_i        (vpq_idx),
-    .vpq_result_o     (vpq_result),
-    .lane_req_i       (lane_req),
-    .lane_grant_o     (lane_grant),
-    .lane_ride_o      (lane_ride),
-    .lane_value_read_i(lane_value_read),
-    .meta_rd_en_o     (meta_rd_en),
-    .meta_rd_row_o    (meta_rd_row),
-    .meta_rd_data_i   (meta_rd_data),
-    .value_rd_en_o    (value_rd_en),
-    .value_rd_row_o   (value_rd_row),
-    .value_rd_data_i  (value_rd_data),
-    .table_write_i    (table_write),
-    .conf_req_o       (conf_req),
-    .conf_values_o    (conf_values),
-    .conf_predict_i   (conf_predict),
-    .conf_value_i     (conf_value),
-    .lookup_event_o   (lookup_event)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lookup_req_i     (lookup_req),
+      .lookup_rsp_o     (lookup_rsp_o),
+      .flush_req_i      (flush_req),
+      .mode_i           (mode),
+      .init_busy_i      (init_busy),
+      .suppress_i       (suppress),
+      .vpq_alloc_o      (vpq_alloc),
+      .vpq_grant_i      (vpq_grant),
+      .vpq_idx_i        (vpq_idx),
+      .vpq_result_o     (vpq_result),
+      .lane_req_i       (lane_req),
+      .lane_grant_o     (lane_grant),
+      .lane_ride_o      (lane_ride),
+      .lane_value_read_i(lane_value_read),
+      .meta_rd_en_o     (meta_rd_en),
+      .meta_rd_row_o    (meta_rd_row),
+      .meta_rd_data_i   (meta_rd_data),
+      .value_rd_en_o    (value_rd_en),
+      .value_rd_row_o   (value_rd_row),
+      .value_rd_data_i  (value_rd_data),
+      .table_write_i    (table_write),
+      .conf_req_o       (conf_req),
+      .conf_values_o    (conf_values),
+      .conf_predict_i   (conf_predict),
+      .conf_value_i     (conf_value),
+      .lookup_event_o   (lookup_event)
   );
 
   hlv_conf #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_conf (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .conf_req_i       (conf_req),
-    .conf_values_i    (conf_values),
-    .conf_predict_o   (conf_predict),
-    .conf_value_o     (conf_value),
-    .counter_rd_en_o  (lookup_counter_rd_en),
-    .counter_rd_row_o (lookup_counter_rd_row),
-    .counter_rd_data_i(lookup_counter_rd_data),
-    .counter_write_i  (counter_write)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .conf_req_i       (conf_req),
+      .conf_values_i    (conf_values),
+      .conf_predict_o   (conf_predict),
+      .conf_value_o     (conf_value),
+      .counter_rd_en_o  (lookup_counter_rd_en),
+      .counter_rd_row_o (lookup_counter_rd_row),
+      .counter_rd_data_i(lookup_counter_rd_data),
+      .counter_write_i  (counter_write)
   );
 
   hlv_vpq #(
-    .Cfg         (Cfg),
-    .commit_req_t(commit_req_t),
-    .flush_req_t (flush_req_t)
+      .Cfg         (Cfg),
+      .commit_req_t(commit_req_t),
+      .flush_req_t (flush_req_t)
   ) u_vpq (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .alloc_i       (vpq_alloc),
-    .grant_o       (vpq_grant),
-    .idx_o         (vpq_idx),
-    .result_i      (vpq_result),
-    .flush_req_i   (flush_req),
-    .view_idx_i    (view_idx),
-    .view_o        (view),
-    .wb_i          (vpq_wb),
-    .commit_req_i  (commit_req),
-    .train_push_o  (train_push),
-    .commit_event_o(commit_event)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (vpq_alloc),
+      .grant_o       (vpq_grant),
+      .idx_o         (vpq_idx),
+      .result_i      (vpq_result),
+      .flush_req_i   (flush_req),
+      .view_idx_i    (view_idx),
+      .view_o        (view),
+      .wb_i          (vpq_wb),
+      .commit_req_i  (commit_req),
+      .train_push_o  (train_push),
+      .commit_event_o(commit_event)
   );
 
   hlv_validate #(
-    .Cfg         (Cfg),
-    .wb_req_t    (wb_req_t),
-    .mispredict_t(mispredict_t),
-    .flush_req_t (flush_req_t)
+      .Cfg         (Cfg),
+      .wb_req_t    (wb_req_t),
+      .mispredict_t(mispredict_t),
+      .flush_req_t (flush_req_t)
   ) u_validate (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .wb_req_i        (wb_req),
-    .flush_req_i     (flush_req),
-    .view_idx_o      (view_idx),
-    .view_i          (view),
-    .wb_o            (vpq_wb),
-    .mispredict_o    (mispredict_o),
-    .wb_error_event_o(wb_error_event)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wb_req_i        (wb_req),
+      .flush_req_i     (flush_req),
+      .view_idx_o      (view_idx),
+      .view_i          (view),
+      .wb_o            (vpq_wb),
+      .mispredict_o    (mispredict_o),
+      .wb_error_event_o(wb_error_event)
   );
 
   hlv_train #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_train (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .mode_i           (mode),
-    .init_busy_i      (init_busy),
-    .suppress_i       (suppress),
-    .push_i           (train_push),
-    .lane_req_o       (lane_req),
-    .lane_grant_i     (lane_grant),
-    .lane_ride_i      (lane_ride),
-    .lane_value_read_o(lane_value_read),
-    .meta_rd_data_i   (meta_rd_data),
-    .value_rd_data_i  (value_rd_data),
-    .table_write_o    (table_write),
-    .counter_rd_en_o  (train_counter_rd_en),
-    .counter_rd_row_o (train_counter_rd_row),
-    .counter_rd_data_i(train_counter_rd_data),
-    .counter_write_o  (counter_write),
-    .victim_req_o     (victim_req),
-    .victim_rsp_i     (victim_rsp),
-    .nru_touch_o      (nru_touch),
-    .occupancy_add_o  (occupancy_add),
-    .occupancy_sub_o  (occupancy_sub),
-    .walk_req_i       (walk_req),
-    .walk_issue_o     (walk_issue),
-    .walk_busy_o      (walk_busy),
-    .train_event_o    (train_event)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (mode),
+      .init_busy_i      (init_busy),
+      .suppress_i       (suppress),
+      .push_i           (train_push),
+      .lane_req_o       (lane_req),
+      .lane_grant_i     (lane_grant),
+      .lane_ride_i      (lane_ride),
+      .lane_value_read_o(lane_value_read),
+      .meta_rd_data_i   (meta_rd_data),
+      .value_rd_data_i  (value_rd_data),
+      .table_write_o    (table_write),
+      .counter_rd_en_o  (train_counter_rd_en),
+      .counter_rd_row_o (train_counter_rd_row),
+      .counter_rd_data_i(train_counter_rd_data),
+      .counter_write_o  (counter_write),
+      .victim_req_o     (victim_req),
+      .victim_rsp_i     (victim_rsp),
+      .nru_touch_o      (nru_touch),
+      .occupancy_add_o  (occupancy_add),
+      .occupancy_sub_o  (occupancy_sub),
+      .walk_req_i       (walk_req),
+      .walk_issue_o     (walk_issue),
+      .walk_busy_o      (walk_busy),
+      .train_event_o    (train_event)
   );
 
   hlv_alloc #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_alloc (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .victim_req_i   (victim_req),
-    .victim_rsp_o   (victim_rsp),
-    .nru_touch_i    (nru_touch),
-    .occupancy_add_i(occupancy_add),
-    .occupancy_sub_i(occupancy_sub),
-    .occupancy_o    (occupancy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .victim_req_i   (victim_req),
+      .victim_rsp_o   (victim_rsp),
+      .nru_touch_i    (nru_touch),
+      .occupancy_add_i(occupancy_add),
+      .occupancy_sub_i(occupancy_sub),
+      .occupancy_o    (occupancy)
   );
 
   hlv_table #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_table (
-    .clk_i            (clk_i),
-    .meta_rd_en_i     (meta_rd_en),
-    .meta_rd_row_i    (meta_rd_row),
-    .meta_rd_data_o   (meta_rd_data),
-    .value_rd_en_i    (value_rd_en),
-    .value_rd_row_i   (value_rd_row),
-    .value_rd_data_o  (value_rd_data),
-    .table_write_i    (table_write),
-    .counter_rd_en_i  (counter_rd_en),
-    .counter_rd_row_i (counter_rd_row),
-    .counter_rd_data_o(counter_rd_data),
-    .counter_write_i  (counter_write),
-    .init_meta_i      (init_meta),
-    .init_counter_i   (init_counter),
-    .init_row_i       (init_row)
+      .clk_i            (clk_i),
+      .meta_rd_en_i     (meta_rd_en),
+      .meta_rd_row_i    (meta_rd_row),
+      .meta_rd_data_o   (meta_rd_data),
+      .value_rd_en_i    (value_rd_en),
+      .value_rd_row_i   (value_rd_row),
+      .value_rd_data_o  (value_rd_data),
+      .table_write_i    (table_write),
+      .counter_rd_en_i  (counter_rd_en),
+      .counter_rd_row_i (counter_rd_row),
+      .counter_rd_data_o(counter_rd_data),
+      .counter_write_i  (counter_write),
+      .init_meta_i      (init_meta),
+      .init_counter_i   (init_counter),
+      .init_row_i       (init_row)
   );
 
   // Assertions
