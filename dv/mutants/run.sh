@@ -69,8 +69,10 @@ grep '^M' "$table" | while IFS=$'\t' read -r id kind file line test old new; do
 done >"$rows"
 
 echo "running $(($(tr -cd '\0' <"$rows" | wc -c) / 6)) mutants, $jobs at a time"
-results=$(xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ <"$rows" | tee /dev/stderr)
-rm -f "$rows"
+listing=$(mktemp)
+xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ <"$rows" | tee "$listing"
+results=$(cat "$listing")
+rm -f "$rows" "$listing"
 
 killed=$(grep -cE ' (KILLED|WAIVED) ' <<<"$results")
 other=$(grep -vcE ' (KILLED|WAIVED) ' <<<"$results")
