@@ -161,6 +161,17 @@ statement that shows it is not vacuous.
      - ``hlv_lookup`` refuses an urgent update at most twice in a row.
        Proved by PDR
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the RTL and runs the test named in the row. The rows are deliberate test
+bugs on lines drawn with ``shuf`` by ``dv/mutants/draw.sh``, half of them in
+control logic, each with a fault from a fixed list of operators. A row counts
+as caught when its copy builds and its test fails, an assertion stop
+included. Rows whose line has gone are removed and later draws only add
+rows. ``dv/mutants/waivers.tsv`` gives the reason for each waived survivor.
+
 Not covered
 -----------
 

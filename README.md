@@ -96,6 +96,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | The same, shared with caps of 2, saturated commits | within 5 points | up to 8.43 and 28.87 | `make targets` |
 | The same, shared with caps of 2, paced commits | within 5 points | up to 0.10 and 1.23 | `make targets` |
 | Top-level, unit and formal checks | all pass | all pass | `make ci` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M01) | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
