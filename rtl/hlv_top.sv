@@ -350,6 +350,54 @@ module hlv_top
 
   // No transfer is taken while not ready
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> !pready_o);
+
+  // Shadow the valid bit and owner of every line from the table writes
+  localparam int unsigned Rows = 1 << RowBits;
+
+  logic [NumHalfBanks-1:0][Rows-1:0][WaysPerHalf-1:0] shadow_valid_q;
+  logic [NumHalfBanks-1:0][Rows-1:0][WaysPerHalf-1:0] shadow_owner_q;
+  logic [  NumThreads-1:0][OccupancyBits-1:0]         shadow_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+      shadow_owner_q <= '0;
+    end else begin
+      for (int hb = 0; hb < NumHalfBanks; hb++) begin
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          if (init_meta) begin
+            shadow_valid_q[hb][init_row[RowBits-1:0]][way] <= 1'b0;
+          end else if (table_write[hb].meta_en[way]) begin
+            shadow_valid_q[hb][table_write[hb].row[RowBits-1:0]][way] <=
+                table_write[hb].meta[way].valid;
+            shadow_owner_q[hb][table_write[hb].row[RowBits-1:0]][way] <=
+                table_write[hb].meta[way].owner;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the valid lines of each owner
+  always_comb begin
+    shadow_count = '0;
+    for (int hb = 0; hb < NumHalfBanks; hb++) begin
+      for (int row = 0; row < Rows; row++) begin
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          if (shadow_valid_q[hb][row][way]) begin
+            shadow_count[shadow_owner_q[hb][row][way]] += OccupancyBits'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // Occupancy counts equal the valid lines per owner
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_occupancy_assert
+    a_occupancy_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        occupancy[thread] == shadow_count[thread]);
+  end
 `endif
 
 endmodule
