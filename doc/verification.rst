@@ -124,6 +124,9 @@ requirements are:
        and ``a_isolation_other_thread`` in ``hlv_train_lane``
    * - A queued update is written or dropped within the bound
      - ``a_update_bound`` in ``hlv_train_queue``
+   * - Occupancy counts equal the valid lines of each owner
+     - ``a_occupancy_exact`` in ``hlv_top``, against a shadow of every
+       line's valid bit and owner kept from the table writes
 
 Formal proofs
 -------------
