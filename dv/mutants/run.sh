@@ -8,7 +8,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD_DIR:-$root/build/mutants}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-6}
 selected=${MUTANT_TESTS:-unit_vpq unit_train top}
 mkdir -p "$build"
 
