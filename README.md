@@ -56,19 +56,18 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab`, the checks that CI runs through `.ci/run` |
+| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, the checks that CI runs through `.ci/run` (about 35 minutes on 8 cores) |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
 | `make synth` | ASAP7 synthesis of the full-size block at 400 MHz and its timing |
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
-
 | `make formal` | SymbiYosys proofs of the required properties at the formal configuration |
 | `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
 
-`make ci` runs `lint`, `test`, `elab`, `formal` and `mutants`. It is the test
-command of the repository, and `.ci/run` calls it. The tools are Verilator 5.052,
+`make ci` is the test command of the repository, and `.ci/run` calls it. The
+tools are Verilator 5.052,
 slang, Yosys with `read_slang`, and OpenROAD-flow-scripts in `$FLOW_HOME` for
 `make synth`.
 
@@ -117,10 +116,11 @@ wire load and with reset recovery not yet timed.
   changes were made against it (one-half updates for matched lines, and
   updates that share a lookup's reads). The paced runs meet every target, and
   below about 0.8 committed loads per cycle per thread no update is dropped.
-- The block has 224 macros (about 52,800 um2) instead of the 128 of the first
-  plan, because each thread has its own read copy of the meta and value
+- The block has 224 macros (about 52,800 um2) instead of the 128 of the original
+  storage plan, because each thread has its own read copy of the meta and value
   arrays, and about 389,000 cells instead of roughly 100,000.
-- Line, branch and cover-point coverage (`make coverage`) is not built.
+- Line, branch and cover-point coverage is not collected, and no coverage
+  target exists yet.
 - `make pnr` (layout at `HlvCfgLayout`) and the gate-level simulation of the
   synthesized netlist in Icarus have not been run.
 - The isolation proof covers `hlv_lookup` with `hlv_conf` and assumes at most
@@ -130,7 +130,8 @@ wire load and with reset recovery not yet timed.
   one set. The walk tests check the table loosely after each invalidation.
 - No test loads an event counter near its 32-bit carry, so the upper 16 bits
   are read only as zero. The mutant of the holding register (M01) is waived
-  for that reason.- In shared mode and during a walk, the model's upper bound on queue-full
+  for that reason.
+- In shared mode and during a walk, the model's upper bound on queue-full
   drops comes from a conservative drain estimate that can miss a drop the
   specification allows, which would show as a false failure, not a missed
   bug.
