@@ -421,23 +421,23 @@ training or walk operation is issued per half-bank per cycle.
 An update shares the reads of a lookup group of its thread that wins its
 read ports in the same cycle when the two have the same set, tag and domain
 and the group reads every half that the update needs. It then needs only the
-write ports. A lookup and an update of one
-load in the same cycle therefore never conflict.
+write ports. A lookup and an update of one load in the same cycle therefore
+never conflict.
 
 An update with the same set, tag, domain and sharing mode as the previous
 update of its thread, issued in the cycle before, and with halves among the
 halves that update read, takes the line from that update and needs no read
-port, only the write ports. A load that commits
-every cycle therefore trains every cycle while its lookups keep the read
-port.
+port, only the write ports. A load that commits every cycle therefore
+trains every cycle while its lookups keep the read port.
 
 The oldest update of a thread becomes urgent when it has been the oldest for
 8 cycles without issuing, or when the thread's 16-entry queue (not counting
 the input stage) holds 12 or more updates. A suppressed oldest update is
 dropped in a cycle in which its thread issues nothing, one per cycle, and
 frees its queue entry in that cycle. An update that is stopped for more than
-one reason is counted once, under the first of them in pipeline order. Priorities for a read port
-of thread *T*, highest first:
+one reason is counted once, under the first of them in pipeline order.
+
+Priorities for a read port of thread *T*, highest first:
 
 #. an urgent walk operation that uses thread *T*'s port,
 #. an urgent update of thread *T* that cannot share a lookup's reads,
