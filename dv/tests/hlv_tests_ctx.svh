@@ -237,6 +237,31 @@ task automatic test_regs_reset_access();
   counter_read(0, CntRsnBase + 1, value);
   test_check(value == 0, $sformatf("RSN_OFF after CLEAR: %0d", value));
 
+  // Carry into the upper half: load LOOKUPS of thread 0 just below 2^32
+  // No test can count to 2^32, so the counter flop is loaded directly and
+  // cleared again through CLEAR, which keeps the model in step. Assertions
+  // are off for the two edges around the load, because the counters' own
+  // assertion sees a change without an event.
+  @(negedge clk_i);
+  $assertoff;
+  dut.u_ctx.u_counters.counter_q[0][0] = 48'h0000_FFFF_FFFE;
+  model.cnt_lo[0][CntLookups] = 64'h0000_FFFF_FFFE;
+  model.cnt_hi[0][CntLookups] = 64'h0000_FFFF_FFFE;
+  @(negedge clk_i);
+  @(negedge clk_i);
+  $asserton;
+  for (int i = 0; i < 3; i++) begin
+    bit [RobIdBits-1:0] rob_id;
+    ext_lookup(0, 0, 64'h8000_0200 + 64'(4 * i), 0, rob_id);
+  end
+  wait_cycles(6);
+  counter_read(0, CntLookups, value);
+  test_check(value == 64'h0001_0000_0001, $sformatf(
+             "LOOKUPS 0x%012h after three lookups from 0xFFFFFFFE", value));
+  reg_write(KeyRegClear, reg_key(KeyClearAll));
+  counter_read(0, CntLookups, value);
+  test_check(value == 0, $sformatf("LOOKUPS after the second CLEAR: %0d", value));
+
   // Check INVAL: taken only with byte 0, then visible in the masks and STATUS
   apb_write(reg_key(KeyRegInval), 32'h25, error, 4'b1110);
   test_check(!error, "PSLVERR on INVAL write without byte 0");

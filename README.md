@@ -95,7 +95,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | The same, shared with caps of 2, saturated commits | within 5 points | up to 8.43 and 28.87 | `make targets` |
 | The same, shared with caps of 2, paced commits | within 5 points | up to 0.10 and 1.23 | `make targets` |
 | Top-level, unit and formal checks | all pass | all pass | `make ci` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M01) | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
@@ -128,9 +128,6 @@ wire load and with reset recovery not yet timed.
 - The random shared-mode tests check about an eighth of their responses
   exactly, because the model widens its window whenever both threads train
   one set. The walk tests check the table loosely after each invalidation.
-- No test loads an event counter near its 32-bit carry, so the upper 16 bits
-  are read only as zero. The mutant of the holding register (M01) is waived
-  for that reason.
 - In shared mode and during a walk, the model's upper bound on queue-full
   drops comes from a conservative drain estimate that can miss a drop the
   specification allows, which would show as a false failure, not a missed
