@@ -56,7 +56,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, the checks that CI runs through `.ci/run` (about 35 minutes on 8 cores) |
+| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, the checks that CI runs through `.ci/run` (about 40 minutes on 8 cores) |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
@@ -95,7 +95,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | The same, shared with caps of 2, saturated commits | within 5 points | up to 8.43 and 28.87 | `make targets` |
 | The same, shared with caps of 2, paced commits | within 5 points | up to 0.10 and 1.23 | `make targets` |
 | Top-level, unit and formal checks | all pass | all pass | `make ci` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M21) | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
@@ -128,6 +128,8 @@ wire load and with reset recovery not yet timed.
 - The random shared-mode tests check about an eighth of their responses
   exactly, because the model widens its window whenever both threads train
   one set. The walk tests check the table loosely after each invalidation.
+- Mutant M21 survives and is waived: no test makes an urgent walk operation
+  and an urgent update meet on one read port in the same cycle.
 - In shared mode and during a walk, the model's upper bound on queue-full
   drops comes from a conservative drain estimate that can miss a drop the
   specification allows, which would show as a false failure, not a missed
