@@ -23,9 +23,12 @@ and smaller configurations leave the upper bits zero.
    * - Unit
      - Job
    * - ``hlv_lookup``
-     - Hash, VPQ admission request, the read-port arbiter of every half-bank
-       copy (lookups, training lanes, walk lane), the line snapshot, tag and
-       context match, value forwarding, registered response, lookup events
+     - Hash, VPQ admission request, the line snapshot, tag and context
+       match against the line flops, value forwarding, registered response,
+       lookup events
+   * - ``hlv_lookup_arb``
+     - The read-port arbiter of every half-bank copy (lookups, training
+       lanes, walk lane) and the round of identical lookups
    * - ``hlv_conf``
      - Counter reads of the lookup ports (copies 0 to 2), forwarding of the
        counter write in the read cycle, profile clamp, four-way maximum with
@@ -38,9 +41,10 @@ and smaller configurations leave the upper bits zero.
    * - ``hlv_train``
      - Input stages and 16-entry queues, the three lanes of the
        read-modify-write pipeline (thread 0, thread 1, walk), forwarding,
-       counter reads (copy 3) and writes, all table writes
+       counter reads (copy 3) and writes, the table writes of each copy
    * - ``hlv_alloc``
-     - Victim choice, NRU bits, occupancy counts
+     - Line valid and owner flops, victim choice with held victims, NRU
+       bits, occupancy counts, the partition clear
    * - ``hlv_ctx``
      - APB4 registers, modes, event counters, ``ready_o``, the
        initialization sweep and the walk sequencer
@@ -55,6 +59,15 @@ Storage
 Half-bank *h* = 2 x bank + half. Half 0 holds ways 0 and 1, half 1 holds ways
 2 and 3, and the way within the half is ``way[0]``. The set's row within its
 bank is ``set >> BankBits``.
+
+A line belongs to thread *T* exactly when its valid flop is set and its owner
+flop is *T*. Both flops sit in ``hlv_alloc``, beside the NRU bit, for each of
+the 1,024 lines. The rest of the line (domain, tag, generation, value count,
+histories and the four values) is held in copy *T* of the meta and value
+arrays. Copy *T* is written only by thread *T*'s training lane and read only
+by thread *T*'s lookups, thread *T*'s lane and the walk lane. The words that
+copy *T* holds for a way owned by the other thread, or for an invalid way,
+are left over from thread *T*'s last line there and are never matched.
 
 .. list-table:: Arrays
    :header-rows: 1
@@ -76,24 +89,44 @@ bank is ``set >> BankBits``.
      - thread x slot x copy (32)
      - ``history[9:3]``
      - ``fakeregfile_128x64``, 40 bits used
-   * - NRU, VPQ, queues, registers
+   * - Line valid, owner and NRU bits
+     - 3 x 1,024 flops in ``hlv_alloc``
+     -
+     -
+   * - VPQ, queues, registers
      - flops
      -
      -
 
-Every array has one read port and one write port. The meta and value arrays
-have one read copy per thread, written together through one write port, so
-that lookups and training of one thread never take a port from the other
-thread in shared mode. Counter arrays have four read copies: lookup port *p*
-reads copy *p* of its thread's arrays and training reads copy 3. Counter
-``history[2:0]`` sits at bits ``5 x history[2:0] + 4`` to
-``5 x history[2:0]`` of its row.
+A meta word holds domain, tag, generation, value count minus one and the
+four histories (62 bits). Every array has one read port and one write port.
+Counter arrays have four read copies: lookup port *p* reads copy *p* of its
+thread's arrays and training reads copy 3. Counter ``history[2:0]`` sits at
+bits ``5 x history[2:0] + 4`` to ``5 x history[2:0]`` of its row.
 
 A read presents its row in cycle *c* and gets the data in cycle *c* + 1
 only. A read of a row that is written in the same cycle is undefined, and
 the behavioral model returns X. Every writer writes whole words (whole
 counter rows), so a reader that meets a write to its row takes the whole
 written word instead.
+
+Line flops
+~~~~~~~~~~
+
+``hlv_alloc`` applies the flop changes of one cycle at its end: the
+allocations and NRU touches of both thread lanes, the clears of the walk
+lane and the partition clear. A lane allocation wins over a walk clear of
+the same way in the same cycle, because a lane writes only lines whose
+domain is not being invalidated. The partition clear is applied after the
+lane and walk changes of its cycle. Occupancy counts are derived from the
+transitions of the valid and owner flops, so they are exact at every cycle
+boundary whatever the order of the requests.
+
+Each reader sees the flops as they are at the start of its cycle, with the
+changes of that cycle forwarded where this document says so. The lookup
+ports read the set of their lookup in C1 with the changes landing in C1
+forwarded. The lanes read in S1 and forward, like line data, the changes
+landing in S1 and the decisions of older operations in S2.
 
 Lookup pipeline
 ---------------
@@ -110,65 +143,61 @@ Lookup pipeline
        the kill by a flush, the reasons off, initializing and suppressed, and
        VPQ admission (``vpq_alloc_o``, ``vpq_grant_i`` in the same cycle)
    * - C1
-     - Snapshot: the meta read, replaced per way by the table write of
-       cycle C0 (registered) and then by the table write of cycle C1.
-       Match, hit way, ``conf_req_o``, value read of the hit row on the
-       port granted in C0
+     - Snapshot: the meta read, replaced per way by the own lane's table
+       write of cycle C0 (registered) and then by its write of cycle C1.
+       Line flops of the set with the changes of C1. Match, hit way,
+       ``conf_req_o``, value read of the hit row on the port granted in C0
    * - C2
-     - Values of the hit row, replaced by the C1 table write of that row if
-       there was one, ``conf_values_o``, prediction from ``hlv_conf``,
+     - Values of the hit row, replaced by the own lane's C1 write of that
+       row if there was one, ``conf_values_o``, prediction from ``hlv_conf``,
        ``vpq_result_o`` and the response register
    * - C3
      - Response and lookup event
 
-A flush kills a lookup in C0 (no admission, no read request), C1 or C2 (no
-result write, no response) by the squash compare of ``hlv_pkg``.
+Only thread *T*'s lane writes copy *T*, so the snapshot of a lookup takes
+writes of one lane only. A flush kills a lookup in C0 (no admission, no read
+request), C1 or C2 (no result write, no response) by the squash compare of
+``hlv_pkg``.
 
 Arbiter
 ~~~~~~~
 
-The arbiter in ``hlv_lookup`` grants, each cycle, the meta read ports of
-cycle C0/S0 together with the value read ports of the next cycle. Resources
-are the read port of every (copy, half-bank) and the write slot of every
-half-bank three cycles later. Requesters are taken in this order, each
-granted only if every resource it needs is free, after which those
-resources are taken:
+``hlv_lookup_arb`` grants, each cycle, the meta read ports of cycle C0/S0
+together with the value read ports of the next cycle. Resources are the read
+port of every (copy, half-bank). No write port is arbitrated, because each
+copy has one writer. Requesters are taken in this order, each granted only
+if every port it needs is free, after which those ports are taken:
 
 #. the walk lane, if urgent;
 #. lookup groups, in port order, against the urgent walk only;
 #. thread lanes that share the reads of a lookup group that won in step 2
    (same copy, bank, row, tag and domain, with the lane's halves among the
-   group's), together with urgent thread lanes, the round-robin favourite
-   first on write slots. A sharing lane takes only write slots;
-#. lookup groups again, against the read ports taken in step 3 by an urgent
-   lane of their thread that does not share;
-#. thread lanes that are neither urgent nor sharing, the favourite first,
-   if no lookup request of their copy needs one of their read ports;
-#. the walk lane, if not urgent, on the same condition.
+   group's), together with urgent thread lanes. A sharing lane takes no
+   port;
+#. lookup groups again, against the ports taken in step 3 by an urgent lane
+   of their thread that does not share;
+#. thread lanes that are neither urgent nor sharing, if no lookup request of
+   their copy needs one of their read ports;
+#. the walk lane, if not urgent, if no lookup request of either copy needs
+   one of its read ports.
 
-Every request that is valid while the block is enabled and not initializing
-takes part, whatever its flush, suppression and VPQ outcome, so that no
-compare of the VPQ, the flush or the suppression mask lies on the path to
-the macro addresses. All requests of one thread in one cycle need the same
-halves, so two of them overlap exactly when they need the same ports, and
-the winner of a port is the lowest port that needs it. Step 4 only changes
-the groups of a thread whose urgent lane took ports, because each thread
-reads its own copy. Putting sharing and urgent lanes in
-one class keeps the bound of the specification: an urgent update loses to
-the other thread's sharing update at most once.
+A lane that follows its previous update needs no port and is always
+granted. Every request that is valid while the block is enabled and not
+initializing takes part, whatever its flush, suppression and VPQ outcome, so
+that no compare of the VPQ, the flush or the suppression mask lies on the
+path to the macro addresses. All requests of one thread in one cycle need
+the same halves, so two of them overlap exactly when they need the same
+ports, and the winner of a port is the lowest port that needs it. The two
+thread lanes never meet in the arbiter, since each reads only its own copy.
 
-Lookups of one thread never take the other thread's copy, so step 3 orders
-only lookups of one thread against each other. Lookups need no write slot.
-Lanes and the walk need the write slots of their halves. The round-robin
-favourite changes to the other thread when both thread lanes request and
-the favourite is granted while the other is not.
+A walk operation needs the ports of both halves of its bank in both copies.
 
 Training pipeline
 -----------------
 
 ``hlv_train`` has three lanes with the same stages. Lane *T* carries updates
-of thread *T* and reads copy *T*. The walk lane carries walk operations and
-reads copy ``set[0]``.
+of thread *T*, reads and writes copy *T*. The walk lane carries walk
+operations, reads both copies and writes no array.
 
 .. list-table:: Training stages (issue in cycle S0)
    :header-rows: 1
@@ -180,20 +209,19 @@ reads copy ``set[0]``.
      - ``lane_req_o`` granted by ``lane_grant_i``, meta read of the needed
        halves
    * - S1
-     - Meta of the set with identity forwarding (valid, owner, domain, tag,
-       generation) from the table writes of S0 and S1 and from the operation
-       of any lane in S2 of the same set. Generation check or tag match,
-       victim from ``hlv_alloc``, NRU touch, value read of the target row
-       (``lane_value_read_o``) when the line is not new
+     - Meta of the set with forwarding of the own lane's writes of S0 and
+       S1 and its decision in S2. Line flops of the set with the changes
+       landing in S1 and the decisions in S2 of every lane. Generation check
+       or tag match, victim from ``hlv_alloc``, NRU touch, value read of the
+       target row (``lane_value_read_o``) when the line is not new
    * - S2
-     - Full line forwarding from the table writes of cycles S0, S1 and S2
-       (the last from the S3 register of the older operation), per-slot
-       compare, history shift, insertion, counter read (copy 3) at the
-       resolved old histories, suppression check
+     - Line forwarding from the own lane's writes of cycles S0, S1 and S2,
+       per-slot compare, history shift, insertion, counter read (copy 3) at
+       the resolved old histories, suppression check
    * - S3
-     - ``table_write_o``, occupancy changes, counter update with forwarding
-       from the counter write of this cycle (S4 register of the older
-       update of the lane) and of the previous cycle
+     - ``table_write_o`` of the own copy, line flop change, counter update
+       with forwarding from the counter write of this cycle (S4 register of
+       the older update of the lane) and of the previous cycle
    * - S4
      - ``counter_write_o``, the same row into every copy
 
@@ -207,10 +235,28 @@ A riding or following update drives no value read in S1. A riding update
 takes, in S2, the data of the value port that the group's leader read in C1,
 which is its own line, or its line comes from a forwarded write.
 
-Each lane has its own counter arrays (thread lanes) or none (walk), so
-counter forwarding stays within a lane. Line forwarding crosses lanes,
-because two threads can write one set in shared mode and the walk writes
-every set.
+Line data forwarding stays within a lane, because only lane *T* writes copy
+*T*. Flop forwarding crosses lanes: an operation in S1 takes the flop
+changes that the other lanes' operations in S2 will make, and the changes
+landing in its own cycle. A thread update in S2 whose domain is in the walk
+mask or the pending mask is dropped there as suppressed, and the decision it
+publishes to younger operations then changes nothing, so no operation
+forwards a write that does not land.
+
+Victims
+~~~~~~~
+
+A thread lane asks ``hlv_alloc`` for a victim in S1 when its update
+allocates. ``hlv_alloc`` holds each chosen victim (set and way) while its
+operation is in S2 and S3, whether or not the write then lands, and the
+other lane never picks a held way. When both lanes ask in one set in one
+cycle, the round-robin favourite picks first among its candidates and the
+other picks among its own candidates without that way. The favourite passes
+to the other thread after every such cycle. With no candidate left, the
+allocation is refused.
+
+Input stage and queue
+~~~~~~~~~~~~~~~~~~~~~
 
 Each thread has a two-entry input stage, loaded from ``push_i`` in the cycle
 after the commit, and a 16-entry FIFO. The head is the FIFO head, or the
@@ -219,26 +265,41 @@ not issue enter the FIFO at the end of the cycle if they fit, counting the
 space freed by an issue from the FIFO in that cycle, and are dropped
 otherwise.
 
-Walk and initialization
------------------------
+Walk, partition clear and initialization
+----------------------------------------
 
 ``hlv_ctx`` holds ``walk_req_o`` with the set to visit until ``walk_issue_i``
 reports its issue, then moves to the next set. After set 255 has issued, the
 walk ends when ``walk_busy_i`` falls. The walk lane counts the cycles that
-its request waits and raises ``urgent`` at 8.
+its request waits and raises ``urgent`` at 8. A walk operation reads the
+meta of both halves of its set in both copies, takes each valid way's domain
+from its owner's copy (with the forwarding of that copy's lane), and clears
+the valid flop of every way whose domain is in the walk's mask in S3.
+
+A change from shared to partitioned mode written in cycle *a* clears, at
+the end of cycle *a* + 3, the valid flop of every line outside its owner's
+half. The last update issued under shared mode issues in cycle *a* and
+changes the flops in cycle *a* + 3, so the clear covers every line written
+under shared mode. ``hlv_alloc`` keeps, per thread, the number of its lines
+outside its own half, so the clear needs no array port and no count of the
+flops. A return to shared mode written in cycles *a* to *a* + 3 takes effect
+in cycle *a* + 4, after the clear.
 
 After reset, ``hlv_ctx`` drives ``init_meta_o`` and ``init_counter_o`` with
 ``init_row_o`` counting from 0. ``hlv_table`` then writes zero to that row
-of every meta array (rows below the meta array's depth) and of every counter
-array, in every copy. ``init_busy_o`` is high for the 128 cycles of the
-sweep, so no lookup reads and no lane issues while it runs.
+of every meta array of both copies (rows below the meta array's depth) and
+of every counter array. ``init_busy_o`` is high for the 128 cycles of the
+sweep, so no lookup reads and no lane issues while it runs. The line flops
+are reset. The meta rows are cleared although the flops mark every line
+invalid, so that the generation of the first line allocated in a way is
+read from a known word.
 
 Timing
 ------
 
 Every macro output is used in the cycle after its read and is registered
 before more than a forwarding select and a compare. The longest expected
-paths are C1 (meta read, forwarding, tag compare, hit way, counter and value
-addresses), C2 (counter select, four-way maximum, 64-bit value select), S2
-(line forwarding, four 64-bit compares, insertion) and the writeback path
-(VPQ value select, 64-bit compare, age compare).
+paths are C1 (meta read, forwarding, flop select, tag compare, hit way,
+counter and value addresses), C2 (counter select, four-way maximum, 64-bit
+value select), S2 (line forwarding, four 64-bit compares, insertion) and the
+writeback path (VPQ value select, 64-bit compare, age compare).

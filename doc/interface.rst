@@ -289,10 +289,10 @@ and get the same outcome. Other requests of the thread that need a port of
 the same half-bank conflict: the lower port wins, and a request that needs
 two halves gets both or neither.
 
-A lookup can also lose a port to a training operation or a walk operation of
-its thread's port, but only when that operation is urgent (see `Training`_ and
-`Invalidation walk`_). It never loses a port to the other thread or to a
-non-urgent operation.
+A lookup can also lose a port to an update of its thread or to a walk
+operation, which reads both threads' copies, but only when that operation is
+urgent (see `Training`_ and `Invalidation walk`_). It never loses a port to
+the other thread's lookups or updates, or to a non-urgent operation.
 
 Match and prediction
 ~~~~~~~~~~~~~~~~~~~~
@@ -316,15 +316,20 @@ last-value mode only slot 0 is considered.
 Visibility of training
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A lookup presented in cycle *t* sees every line write and every counter
-write that lands in cycle *t* + 1 or earlier. A training update writes its
-line in cycle *w* and its counters in cycle *w* + 1, so a lookup presented in
-cycle *w* - 1 sees the new line with the counters as they were before the
-update, and a lookup presented in cycle *w* or later sees both. Writes are never torn: a lookup
-sees each line either wholly before or wholly after each write.
+A lookup presented in cycle *t* sees every line write, every change of a
+line's valid bit or owner, and every counter write that lands in cycle
+*t* + 1 or earlier. A training update issued in cycle *i* writes its line
+in cycle *w* = *i* + 3 and its counters in cycle *w* + 1, so a lookup
+presented in cycle *w* - 1 sees the new line with the counters as they were
+before the update, and a lookup presented in cycle *w* or later sees both.
+The same holds for the eviction of a line by the other thread's allocation
+in cycle *w*, for the invalidations of a walk operation issued in cycle *i*,
+which land in cycle *i* + 3, and for the partition clear (see `Modes`_).
+Writes are never torn: a lookup sees each line either wholly before or
+wholly after each write.
 
 For a commit in cycle *c* that is not dropped, *w* is at least *c* + 4 and
-at most *c* + 202 (see `Training`_). Updates of one thread are written in
+at most *c* + 183 (see `Training`_). Updates of one thread are written in
 commit order.
 
 Writeback
@@ -412,23 +417,23 @@ Issue
 Each thread issues at most one update per cycle, oldest first. An update of a
 domain that is in the active or pending invalidation mask when it is the
 oldest is dropped without issue and counted as ``DROP_SUPPRESSED``. An update
-needs the read port of its thread for its halves of its bank and the write
-ports of those halves three cycles later. Its halves are its thread's half in
-partitioned mode. In shared mode they are the half of the matched way for an
-update whose lookup matched a line, and both halves otherwise. Only one
-training or walk operation is issued per half-bank per cycle.
+needs the read port of its thread for its halves of its bank. Its halves are
+its thread's half in partitioned mode. In shared mode they are the half of
+the matched way for an update whose lookup matched a line, and both halves
+otherwise. Each thread writes only its own copy of the arrays, so the
+updates of the two threads never compete for a port, in either mode.
 
 An update shares the reads of a lookup group of its thread that wins its
 read ports in the same cycle when the two have the same set, tag and domain
-and the group reads every half that the update needs. It then needs only the
-write ports. A lookup and an update of one load in the same cycle therefore
-never conflict.
+and the group reads every half that the update needs. It then needs no port.
+A lookup and an update of one load in the same cycle therefore never
+conflict.
 
 An update with the same set, tag, domain and sharing mode as the previous
 update of its thread, issued in the cycle before, and with halves among the
 halves that update read, takes the line from that update and needs no read
-port, only the write ports. A load that commits every cycle therefore
-trains every cycle while its lookups keep the read port.
+port. A load that commits every cycle therefore trains every cycle while its
+lookups keep the read port.
 
 The oldest update of a thread becomes urgent when it has been the oldest for
 8 cycles without issuing, or when the thread's 16-entry queue (not counting
@@ -439,37 +444,43 @@ one reason is counted once, under the first of them in pipeline order.
 
 Priorities for a read port of thread *T*, highest first:
 
-#. an urgent walk operation that uses thread *T*'s port,
+#. an urgent walk operation,
 #. an urgent update of thread *T* that cannot share a lookup's reads,
 #. lookups of thread *T*, lower port first,
 #. an update of thread *T* that shares a winning lookup's reads,
 #. a non-urgent update of thread *T*,
-#. a non-urgent walk operation that uses thread *T*'s port.
+#. a non-urgent walk operation.
 
-A non-urgent update or walk operation waits while any lookup request of the
-same read copy needs one of its read ports, whether or not that request wins
-the port.
+A non-urgent update waits while any lookup request of its thread needs one
+of its read ports, and a non-urgent walk operation waits while any lookup
+request of either thread or an issuing update needs one of its read ports,
+whether or not that request wins the port. An update that needs no read
+port always issues.
 
-When updates of both threads need the write ports of one half-bank, the
-thread that lost the last such contest goes first. An urgent update can
-lose only to an urgent walk operation and once to the other thread, so the
-oldest update issues within 11 cycles of becoming the oldest and writes its
+An urgent update loses only to an urgent walk operation, and a walk
+operation becomes urgent again only after waiting 8 more cycles, so the
+oldest update issues within 10 cycles of becoming the oldest and writes its
 line 3 cycles after issue. An update enters the input stage in cycle *c* + 1
-with at most 17 updates ahead of it, so it issues by cycle *c* + 1 + 18 x 11
-and writes its line by cycle *c* + 202. Its counters follow one cycle later.
+with at most 17 updates ahead of it, so it issues by cycle *c* + 180 and
+writes its line by cycle *c* + 183. Its counters follow one cycle later.
+
+An update issued in cycle *i* that is not dropped writes its line in cycle
+*i* + 3 and its counters in cycle *i* + 4. An update whose domain is in the
+active or pending invalidation mask in cycle *i* + 2 is dropped there as
+``DROP_SUPPRESSED`` and writes nothing, although its NRU touch stays.
 
 Update rule
 ~~~~~~~~~~~
 
 An update carries the lookup's outcome. If the lookup matched a line, the
 update names that way and the line's generation. The update applies to that
-line when the way is valid, among the ways that the update's mode allows,
-and still holds the same generation, owner, domain and tag. Otherwise it is
-dropped as stale (``DROP_STALE``).
+line when the way is valid, owned by the update's thread, among the ways
+that the update's mode allows, and still holds the same generation, domain
+and tag. Otherwise it is dropped as stale (``DROP_STALE``).
 
 If the lookup missed or lost a read port, the update searches the allowed
-ways for a matching line. If it finds one, it updates it. If not, it
-allocates a new line (see `Replacement`_).
+ways for a valid line of its thread with its domain and tag. If it finds
+one, it updates it. If not, it allocates a new line (see `Replacement`_).
 
 For an update of an existing line, each valid slot is compared with the
 actual value on all 64 bits. In last-value mode only slot 0 is compared.
@@ -491,9 +502,13 @@ actual value on all 64 bits. In last-value mode only slot 0 is compared.
 - If slot 0 did not match in last-value mode, the actual value replaces slot
   0 with history zero. The other slots are unchanged.
 
-A new line has the owner thread, domain and tag of the update, the
-generation of the way's previous line plus one (modulo 16), one value (the
-actual value in slot 0) and history zero. Allocation changes no counter.
+A new line has the owner thread, domain and tag of the update, one value
+(the actual value in slot 0) and history zero. Its generation is that of the
+last line of the same thread in that way plus one (modulo 16), counting from
+0 after the initialization sweep. Each thread keeps its own generations,
+because each thread's lines are held in its own copy of the arrays. A line
+that the other thread evicts or the walk invalidates keeps its generation
+for the next allocation. Allocation changes no counter.
 
 Replacement
 ~~~~~~~~~~~
@@ -512,29 +527,50 @@ The candidate ways of an allocation are:
   ways;
 - shared mode, at or above the cap: the thread's own lines in the set.
 
-If there is no candidate (a cap of 0), the allocation is refused and counted
-as ``REFUSALS``. Otherwise the victim is the lowest invalid candidate, then
-the lowest candidate whose NRU bit is clear, then the lowest candidate.
-NRU bits are clear after reset. Every update that finds its line or
-allocates one sets that way's NRU bit,
-one cycle after it issues, even if an invalidation later stops its write.
-If the bits of all of the thread's allowed ways (its two ways in partitioned
-mode, all four in shared mode) would then be set, those other than the
-written way are cleared.
+A way that the other thread's update has chosen as its victim is then
+removed from the candidates while that update is in the two cycles after
+its choice (issue + 2 and issue + 3), whether or not its write then lands.
+When both threads choose a victim in one set in one cycle, the favourite
+chooses first and its way is removed from the other's candidates. Thread 0
+is the favourite after reset, and the favourite passes to the other thread
+after each such cycle.
 
-Per-thread occupancy counts the valid lines of each owner. It is exact at
-every cycle boundary and is read from ``OCC0`` and ``OCC1``.
+If there is no candidate left (a cap of 0, or every candidate removed), the
+allocation is refused and counted as ``REFUSALS``. Otherwise the victim is
+the lowest invalid candidate, then the lowest candidate whose NRU bit is
+clear, then the lowest candidate. NRU bits are clear after reset. Every
+update that finds its line or allocates one sets that way's NRU bit in the
+cycle after it issues, even if an invalidation later stops its write. If
+the bits of all of the thread's allowed ways (its two ways in partitioned
+mode, all four in shared mode) would then be set, those other than the
+written way are cleared. When both threads touch one set in one cycle,
+thread 0's touch is applied first.
+
+An allocation over a valid line of the other thread evicts that line. Per-
+thread occupancy counts the valid lines of each owner. It is exact at every
+cycle boundary and is read from ``OCC0`` and ``OCC1``.
 
 Ordering
 ~~~~~~~~
 
-Updates of one thread apply in commit order, and every update sees the
-effect of all earlier updates of every thread that were written before it
-was issued or are in flight ahead of it. When both threads train one set in
-shared mode, either order can occur, and the outcome is that of one of the
-two orders. A lookup that meets a training write of its own line sees the
-line wholly before or wholly after the write, as stated in `Visibility of
-training`_.
+Training and walk operations take effect in the order of their issue
+cycles. An operation issued in cycle *i* sees the result of every operation
+issued before cycle *i*, of either thread or the walk, including the lines
+those will write and the victims they chose, and sees none of the operations
+issued in cycle *i* or later, except as stated in `Replacement`_ for two
+victims chosen in one cycle. Updates of one thread apply in commit order.
+
+Operations issued in one cycle write in one cycle and are applied together:
+
+- an update of a line and an allocation by the other thread over that line:
+  the update is written (into its thread's copy and counted as ``TRAINED``)
+  and the line then belongs to the allocating thread;
+- a walk operation's invalidation and an allocation of the same way: the
+  new line stays valid;
+- the NRU touches of both threads: thread 0's first.
+
+The order of every write therefore follows from the commits, the lookups and
+the walk, and the outcome of every update is exact.
 
 Modes
 -----
@@ -559,13 +595,16 @@ under their old mode.
    * - ``PROFILE``
      - Counters keep their values, clamped when read.
    * - ``SHARING`` to partitioned
-     - Applies at once. If the effective mode was shared, a walk that
-       invalidates every line outside its owner's ways is started, or queued
-       behind the running walk. If the effective mode was already
-       partitioned (a return to shared was pending), the write only cancels
-       the pending return and starts no walk.
+     - Applies at once. If the effective mode was shared, every line
+       outside its owner's ways is invalidated at the end of cycle *a* + 3,
+       after the writes of updates issued under shared mode, which land by
+       then. Occupancy counts drop in the same cycle. If the effective mode
+       was already partitioned (a return to shared was pending), the write
+       only cancels the pending return.
    * - ``SHARING`` to shared
-     - Applies when no partition walk is running or pending. Until then
+     - Applies at once, unless it is written in cycles *a* + 1 to *a* + 3
+       after a change to partitioned mode in cycle *a*. It then
+       applies from cycle *a* + 4, after the clear, and until then
        ``STATUS.SHARING_PENDING`` reads 1. This keeps a thread from holding
        two matching lines after a quick change back and forth.
    * - ``CAPS``
@@ -576,12 +615,11 @@ Invalidation walk
 -----------------
 
 Writing a domain number to ``INVAL`` adds it to the pending mask. When no walk
-runs, the pending mask (with a queued partition request) becomes the walk's
-mask in the next cycle and the pending mask clears. A walk visits sets 0 to
-255 in order and invalidates every valid line whose domain is in its mask,
-and, for a partition walk, every line outside its owner's ways. It clears the
-valid bit and keeps the rest of the line, including its generation. Occupancy
-counts follow. Lookups continue during the walk.
+runs, the pending mask becomes the walk's mask in the next cycle and the
+pending mask clears. A walk visits sets 0 to 255 in order and invalidates
+every valid line whose domain is in its mask. It clears the valid bit and
+keeps the rest of the line, including its generation. Occupancy counts
+follow. Lookups continue during the walk.
 
 From the cycle after the ``INVAL`` write (cycle *a*) until the walk of that
 domain has ended, lookups of the domain get ``suppressed`` and its training
@@ -590,12 +628,13 @@ issued that would write their line in cycle *a* + 2 or later. A line written
 earlier is removed by the walk, so a domain reused after its walk ends finds
 none of its earlier lines.
 
-A walk operation needs the read ports of both halves of its bank from thread
-``set[0]``'s read copy, and their write ports three cycles later. It has the
-lowest priority until it has waited 8 cycles, after which it has the highest.
-Each operation issues within 9 cycles, so a walk ends within 256 x 9 + 4 =
-2308 cycles of starting. ``STATUS.WALK_BUSY`` reads 1 from the cycle after a
-command until the last walk ends.
+A walk operation needs the read ports of both halves of its bank in both
+threads' copies. It issues in the cycle of its grant and invalidates its
+lines in the third cycle after it (issue + 3), seeing every operation issued
+before it. It has the lowest priority until it has waited 8 cycles, after
+which it has the highest. Each operation issues within 9 cycles, so a walk
+ends within 256 x 9 + 4 = 2308 cycles of starting. ``STATUS.WALK_BUSY``
+reads 1 from the cycle after a command until the last walk ends.
 
 Registers
 ---------
@@ -778,10 +817,17 @@ Where requests meet
      - The lookup sees the whole line before or after the write, by the rule
        in `Visibility of training`_
    * - Two threads training one set (shared mode)
-     - Either order; one operation per half-bank per cycle
+     - Ordered by issue cycle; in one cycle, as listed in `Ordering`_. Each
+       thread writes its own copy, so neither takes a port from the other
+   * - Both threads allocating in one set, same or consecutive cycles
+     - Different victims: the favourite first in one cycle, held victims
+       removed from the other's candidates (see `Replacement`_)
+   * - Lookup of a line that the other thread evicts
+     - The lookup hits if presented before cycle *w* - 1 of the eviction,
+       and misses from then on
    * - Training update and walk on one line
-     - The walk operation is ordered with the update like another update;
-       an update of a domain in the walk's mask never writes
+     - Ordered by issue cycle like two updates; an update of a domain in
+       either mask at issue + 2 never writes
    * - Flush and writeback of the same load, same cycle
      - The writeback is ignored
    * - Flush and commit of the same load, same cycle
