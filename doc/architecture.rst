@@ -123,7 +123,8 @@ transitions of the valid and owner flops, so they are exact at every cycle
 boundary whatever the order of the requests.
 
 Each reader sees the flops as they are at the start of its cycle, with the
-changes of that cycle forwarded where this document says so. The lookup
+changes of that cycle forwarded where this document says so. A victim choice
+reads the NRU bits before the touches of its own cycle. The lookup
 ports read the set of their lookup in C1 with the changes landing in C1
 forwarded. The lanes read in S1 and forward, like line data, the changes
 landing in S1 and the decisions of older operations in S2.
@@ -169,13 +170,12 @@ copy has one writer. Requesters are taken in this order, each granted only
 if every port it needs is free, after which those ports are taken:
 
 #. the walk lane, if urgent;
-#. lookup groups, in port order, against the urgent walk only;
-#. thread lanes that share the reads of a lookup group that won in step 2
+#. a trial of the lookup groups, in port order, against the urgent walk
+   only, which takes no port and only finds the groups that lanes can share;
+#. thread lanes that share the reads of a group that won its trial in step 2
    (same copy, bank, row, tag and domain, with the lane's halves among the
-   group's), together with urgent thread lanes. A sharing lane takes no
-   port;
-#. lookup groups again, against the ports taken in step 3 by an urgent lane
-   of their thread that does not share;
+   group's), which take no port, and urgent thread lanes that do not share;
+#. lookup groups, in port order, against the ports taken in steps 1 and 3;
 #. thread lanes that are neither urgent nor sharing, if no lookup request of
    their copy needs one of their read ports;
 #. the walk lane, if not urgent, if no lookup request of either copy needs
@@ -231,7 +231,13 @@ domain and sharing mode, halves among those read, issued in the cycle
 before). Such a follower starts its S1 view from its predecessor's words and
 its S2 values from its predecessor's S3 register. ``lane_ride_i`` is high
 with the grant when the update shares the reads of a winning lookup group.
-A riding or following update drives no value read in S1. A riding update
+A riding or following update drives no value read in S1. A follower needs
+the same lookup outcome as its predecessor (the same named way, or no named
+way), and an update that names a way reads that way's row even when it is
+stale, so a follower's values are always those of its own line. A lookup
+group that wins its ports reads its meta and, on a hit, its value row even
+when it is killed, suppressed or refused a VPQ entry, because a riding
+update takes that row. A riding update
 takes, in S2, the data of the value port that the group's leader read in C1,
 which is its own line, or its line comes from a forwarded write.
 
@@ -252,8 +258,8 @@ operation is in S2 and S3, whether or not the write then lands, and the
 other lane never picks a held way. When both lanes ask in one set in one
 cycle, the round-robin favourite picks first among its candidates and the
 other picks among its own candidates without that way. The favourite passes
-to the other thread after every such cycle. With no candidate left, the
-allocation is refused.
+to the other thread after every such cycle, also when one of them is
+refused. With no candidate left, the allocation is refused.
 
 Input stage and queue
 ~~~~~~~~~~~~~~~~~~~~~
@@ -268,7 +274,8 @@ otherwise.
 Walk, partition clear and initialization
 ----------------------------------------
 
-``hlv_ctx`` holds ``walk_req_o`` with the set to visit until ``walk_issue_i``
+A walk starts only when no walk runs and the sweep has ended. ``hlv_ctx``
+holds ``walk_req_o`` with the set to visit until ``walk_issue_i``
 reports its issue, then moves to the next set. After set 255 has issued, the
 walk ends when ``walk_busy_i`` falls. The walk lane counts the cycles that
 its request waits and raises ``urgent`` at 8. A walk operation reads the

@@ -406,7 +406,8 @@ A commit that trains places its update in a two-entry input stage of its
 thread in cycle *c* + 1. In that cycle the oldest update of the thread,
 whether in the queue or the input stage, can issue. The rest of the input
 stage enters the thread's 16-entry queue at the end of cycle *c* + 1,
-counting the space freed by an issue from the queue in that cycle. An update
+counting the space freed in that cycle by an issue or a suppressed drop from
+the queue. An update
 that does not fit is dropped and counted as ``DROP_QUEUE_FULL``. With these
 rules a thread's 32 VPQ entries committed at two per cycle drain with no
 drop when the thread's training is not blocked.
@@ -427,12 +428,18 @@ An update shares the reads of a lookup group of its thread that wins its
 read ports in the same cycle when the two have the same set, tag and domain
 and the group reads every half that the update needs. It then needs no port.
 A lookup and an update of one load in the same cycle therefore never
-conflict.
+conflict. A group that wins its ports reads its meta words and, on a hit,
+the values of its line, even when a flush kills it, its domain is
+suppressed or it is refused a VPQ entry, so that a sharing update always
+gets its line.
 
 An update with the same set, tag, domain and sharing mode as the previous
-update of its thread, issued in the cycle before, and with halves among the
-halves that update read, takes the line from that update and needs no read
-port. A load that commits every cycle therefore trains every cycle while its
+update of its thread, issued in the cycle before, with the same lookup
+outcome (both name the same way, or neither names a way) and with halves
+among the halves that update read, takes the line from that update and
+needs no read port. An update that names a way reads that way's line even
+when it turns out stale, so that a following update of the same way gets
+the line. A load that commits every cycle therefore trains every cycle while its
 lookups keep the read port.
 
 The oldest update of a thread becomes urgent when it has been the oldest for
@@ -530,10 +537,11 @@ The candidate ways of an allocation are:
 A way that the other thread's update has chosen as its victim is then
 removed from the candidates while that update is in the two cycles after
 its choice (issue + 2 and issue + 3), whether or not its write then lands.
-When both threads choose a victim in one set in one cycle, the favourite
+When both threads ask for a victim in one set in one cycle, the favourite
 chooses first and its way is removed from the other's candidates. Thread 0
 is the favourite after reset, and the favourite passes to the other thread
-after each such cycle.
+after each such cycle, also when one of the two is refused. The NRU bits
+that a victim choice reads are those before the touches of its own cycle.
 
 If there is no candidate left (a cap of 0, or every candidate removed), the
 allocation is refused and counted as ``REFUSALS``. Otherwise the victim is
@@ -559,6 +567,10 @@ issued before cycle *i*, of either thread or the walk, including the lines
 those will write and the victims they chose, and sees none of the operations
 issued in cycle *i* or later, except as stated in `Replacement`_ for two
 victims chosen in one cycle. Updates of one thread apply in commit order.
+
+The partition clear of a change to partitioned mode in cycle *a* (see
+`Modes`_) lands in cycle *a* + 3 and is seen by updates issued in cycle
+*a* + 2 or later, as by lookups presented then.
 
 Operations issued in one cycle write in one cycle and are applied together:
 
@@ -603,9 +615,11 @@ under their old mode.
        only cancels the pending return.
    * - ``SHARING`` to shared
      - Applies at once, unless it is written in cycles *a* + 1 to *a* + 3
-       after a change to partitioned mode in cycle *a*. It then
-       applies from cycle *a* + 4, after the clear, and until then
-       ``STATUS.SHARING_PENDING`` reads 1. This keeps a thread from holding
+       after a change to partitioned mode in cycle *a*. It is then held
+       pending (``STATUS.SHARING_PENDING`` reads 1) and takes effect at the
+       end of cycle *a* + 3, after the clear, as if written in that cycle:
+       lookups presented and updates issued from cycle *a* + 4 use shared
+       mode, and a later change to partitioned mode starts a new clear. This keeps a thread from holding
        two matching lines after a quick change back and forth.
    * - ``CAPS``
      - Applies to later allocations. Lines above a lowered cap stay until
@@ -614,15 +628,17 @@ under their old mode.
 Invalidation walk
 -----------------
 
-Writing a domain number to ``INVAL`` adds it to the pending mask. When no walk
-runs, the pending mask becomes the walk's mask in the next cycle and the
-pending mask clears. A walk visits sets 0 to 255 in order and invalidates
+Writing a domain number to ``INVAL`` in cycle *a* adds it to the pending
+mask from cycle *a* + 1. In a cycle in which no walk runs, the sweep has
+ended and the pending mask is not empty, the pending mask becomes the walk's
+mask at the end of the cycle and the pending mask clears (with a command
+written in that cycle kept pending). The walk's first operation then
+requests its ports in the next cycle. A walk visits sets 0 to 255 in order and invalidates
 every valid line whose domain is in its mask. It clears the valid bit and
 keeps the rest of the line, including its generation. Occupancy counts
 follow. Lookups continue during the walk.
 
-From the cycle after the ``INVAL`` write (cycle *a*) until the walk of that
-domain has ended, lookups of the domain get ``suppressed`` and its training
+From cycle *a* + 1 until the walk of that domain has ended, lookups of the domain get ``suppressed`` and its training
 updates are dropped as ``DROP_SUPPRESSED``. This includes updates already
 issued that would write their line in cycle *a* + 2 or later. A line written
 earlier is removed by the walk, so a domain reused after its walk ends finds
@@ -632,8 +648,11 @@ A walk operation needs the read ports of both halves of its bank in both
 threads' copies. It issues in the cycle of its grant and invalidates its
 lines in the third cycle after it (issue + 3), seeing every operation issued
 before it. It has the lowest priority until it has waited 8 cycles, after
-which it has the highest. Each operation issues within 9 cycles, so a walk
-ends within 256 x 9 + 4 = 2308 cycles of starting. ``STATUS.WALK_BUSY``
+which it has the highest. Each operation issues within 9 cycles. When the
+operation of set 255 issues in cycle *j*, the walk ends at the end of cycle
+*j* + 4, and its domains are no longer suppressed from cycle *j* + 5, so a
+walk ends within 256 x 9 + 4 = 2308 cycles of its first request. The next
+walk can start at the end of cycle *j* + 5. ``STATUS.WALK_BUSY``
 reads 1 from the cycle after a command until the last walk ends.
 
 Registers

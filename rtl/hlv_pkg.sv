@@ -192,9 +192,8 @@ package hlv_pkg;
   } hlv_flush_req_t;
 
   // Storage words
+  // Valid and owner of a line are held in flops, the rest in its owner's copy
   typedef struct packed {
-    logic valid;
-    logic owner;
     logic [DomainBits-1:0] domain;
     logic [TagBits-1:0] tag;
     logic [GenBits-1:0] gen;
@@ -203,6 +202,12 @@ package hlv_pkg;
   } hlv_meta_t;
 
   typedef logic [NumSlots-1:0][ValueBits-1:0] hlv_values_t;
+
+  // Valid and owner flops of the four ways of one set
+  typedef struct packed {
+    logic [NumWays-1:0] valid;
+    logic [NumWays-1:0] owner;
+  } hlv_line_flags_t;
   typedef logic [CounterRowWidth-1:0] hlv_counter_row_t;
 
   // Mode fields distributed by hlv_ctx
@@ -355,9 +360,16 @@ package hlv_pkg;
   typedef struct packed {
     logic valid;
     logic [MaxSetBits-1:0] set;
-    logic partition;
     logic [NumDomains-1:0] domains;
   } hlv_walk_req_t;
+
+  // Line flop change of one lane in its write stage
+  typedef struct packed {
+    logic allocate;
+    logic [NumWays-1:0] clear;
+    logic [MaxSetBits-1:0] set;
+    logic [1:0] way;
+  } hlv_line_change_t;
 
   // Events counted by hlv_ctx
   typedef struct packed {
