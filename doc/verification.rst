@@ -15,28 +15,51 @@ starting from random contents.
 Reference model
 ---------------
 
-The model (``dv/tb/hlv_model.svh``) keeps the table, the per-thread counter
-tables, NRU bits, occupancy, the VPQ, the training queues, the modes and the
-walk. Where the specification leaves an outcome open, the model accepts every
-legal one:
+The model (``dv/tb/hlv_model.svh``) is exact to the cycle at every port. It
+holds the line valid and owner flops, both threads' copies of the line words
+and both threads' counter tables twice: once as lookups see them, with the
+writes that have landed, and once as training operations see them, in issue
+order. Each cycle it does the following, in the order of the specification:
 
-- A committed update becomes visible to lookups somewhere in its window
-  (line write between *c* + 4 and *c* + 202, counters one cycle later, in
-  commit order per thread). The model evaluates each lookup against every
-  prefix of the thread's updates that the window allows and narrows the
-  window once a response shows which prefix was visible.
-- Conflicts among lookups of one thread are exact. A lookup may also lose to
-  an urgent update or walk operation of its thread, which the model accepts
-  only when one can exist.
-- A queue-full drop is first guessed from a model of the issue rules and then
-  settled by reading ``DROP_QUEUE_FULL``. A thread whose drops cannot be
-  settled is checked loosely (isolation and protocol only) from then on.
-- Two threads training one set in shared mode may apply in either order.
+#. It applies the writes that lookups of the cycle see (those landing in the
+   next cycle or earlier) and compares the responses, mispredict reports and
+   register reads due.
+#. It takes writebacks and commits, admits the lookups in port order and
+   arbitrates the read ports of both copies among lookup groups, the oldest
+   update of each thread and the walk operation, with urgency, shared reads
+   and followers.
+#. It moves the input stages and training queues, with suppressed and
+   queue-full drops, and the walk and the sharing mode, with the pending
+   return to shared mode and the partition clear.
+#. It applies the operations issued in the previous cycle in issue order,
+   once the masks of their suppression cycle are known, with the victim rules
+   (favourite, held victims, refusals), the NRU touches, the rules for
+   operations of one cycle, and the line and counter writes three and four
+   cycles after issue.
 
-Each test prints how many table-dependent responses were checked exactly. The
-random partitioned tests are checked exactly. The random shared tests are
-checked exactly for about an eighth of their responses, because the model
-widens its window whenever both threads train one set.
+Every response is compared on its reason, value and VPQ entry, and every
+register read on all its bits. An event counter read is compared with the
+events up to two cycles before it, and an occupancy read with the lines at
+the end of the previous cycle.
+
+Two outcomes are free in the specification. A lookup may get any free VPQ
+index of its thread, so the model records the index that the block gives and
+checks that it was free and in the thread's range. When two writebacks of one
+load in one cycle carry different values, the model continues with one world
+per value that may have been stored and drops a world at its first mismatch.
+An error is reported only when no world matches.
+
+The specification does not name the cycle in which a stale or refused update
+is counted. The model counts both in the cycle after issue, where the
+generation check and the victim choice are made.
+
+Each test ends with a ``SUMMARY exact checks`` line that gives the number of
+responses, table outcomes, bank conflicts and register reads compared, and the
+number of training events of each kind that the model predicted. No response
+is checked loosely. Use ``+model_trace_from=N`` (and ``+model_trace_to=M``) to
+print the model's issue decisions, operations and compared responses for a
+window of cycles, and ``+watch_counters`` to read the training counters in the
+background of any test.
 
 Tests
 -----
@@ -96,11 +119,18 @@ The VPQ testbench (``dv/unit/vpq``) checks admission, flushes with wrapping ROB
 ids, writeback and commit checks and mispredict ranking against its own model,
 in directed cases and 20,000 random cycles. The training testbench
 (``dv/unit/train``) runs ``hlv_train`` with ``hlv_alloc`` against array models
-that return garbage on a read of a row written in the same cycle, and compares
-the whole table and every counter with a model of the update rule after every
-write. Its tests cover F1, F2, F5, F7 and F8, stale updates, aliasing, the
-counter floor, the profile switch, last-value mode, caps, walks, suppression
-and urgency.
+that return garbage on a read of a row written in the same cycle. It compares
+both thread copies of the table and every counter with a model of the update
+rule after every write, and the line flops at the lookup read ports and the
+occupancy counts in every cycle. Its tests cover F1, F2, F5, F7 and F8, stale
+updates, aliasing, the counter floor, the profile switch, last-value mode,
+caps, walks, suppression and urgency. They also cover an ``INVAL`` written 0 to
+3 cycles after an update issues, walk operations issued from 2 cycles before
+to 4 cycles after an allocation in their set or beside a following update,
+both threads choosing victims in one set in one cycle or in consecutive cycles
+(held victims, the favourite, and a refusal when the only candidate is held),
+and the partition clear with updates in flight. The bench never lets an
+update share a lookup's reads.
 
 Assertions
 ----------

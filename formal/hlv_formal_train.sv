@@ -18,17 +18,20 @@ module hlv_formal_train
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data_i,
     input hlv_walk_req_t walk_req_i,
+    input logic partition_clear_i,
     input logic [NumCommitPorts-1:0] watch_i
 );
 
   localparam int unsigned Depth = Cfg.TrainQueueDepth;
   localparam int unsigned FillBits = $clog2(Depth + 1);
   localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned WalkWaitBits = $clog2(Cfg.WalkWait + 1);
   // Use the bound of the queue's own assertion, which ends with the line write after issue
-  localparam int unsigned WriteBound = (Depth + 2) * (Cfg.UrgentWait + 3) + 4;
+  localparam int unsigned IssueWait = Cfg.UrgentWait + 2;
+  localparam int unsigned WriteBound = (Depth + NumCommitPorts) * IssueWait + 3;
   localparam int unsigned HeadBound = WriteBound - 3;
-  // An urgent update loses at most to an urgent walk operation and once to the other thread
-  localparam int unsigned UrgentDenials = 2;
+  // The arbiter proof shows that an urgent update is refused at most once in a row
+  localparam int unsigned UrgentDenials = 1;
   localparam int unsigned AgeBits = 7;
 
   typedef logic [AgeBits-1:0] age_t;
@@ -36,15 +39,17 @@ module hlv_formal_train
   // Units under proof
   hlv_lane_req_t [NumLanes-1:0] lane_req;
   hlv_lane_value_read_t [NumLanes-1:0] lane_value_read;
-  hlv_hb_write_t [NumHalfBanks-1:0] table_write;
+  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
+  logic [NumLanes-1:0][MaxSetBits-1:0] lane_flags_set;
+  hlv_line_flags_t [NumLanes-1:0] lane_flags;
+  hlv_line_change_t [NumLanes-1:0] line_change;
+  hlv_line_flags_t [NumLookupPorts-1:0] lookup_flags;
   logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en;
   logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row;
   hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write;
   hlv_victim_req_t [NumThreads-1:0] victim_req;
   hlv_victim_rsp_t [NumThreads-1:0] victim_rsp;
   hlv_nru_touch_t [NumThreads-1:0] nru_touch;
-  logic [NumThreads-1:0] occupancy_add;
-  logic [NumThreads-1:0][2:0] occupancy_sub;
   logic [NumThreads-1:0][$clog2(NumWays * (1 << Cfg.SetBits) + 1)-1:0] occupancy;
   logic walk_issue;
   logic walk_busy;
@@ -70,11 +75,12 @@ module hlv_formal_train
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data_i),
       .counter_write_o  (counter_write),
+      .lane_flags_set_o (lane_flags_set),
+      .lane_flags_i     (lane_flags),
+      .line_change_o    (line_change),
       .victim_req_o     (victim_req),
       .victim_rsp_i     (victim_rsp),
       .nru_touch_o      (nru_touch),
-      .occupancy_add_o  (occupancy_add),
-      .occupancy_sub_o  (occupancy_sub),
       .walk_req_i       (walk_req_i),
       .walk_issue_o     (walk_issue),
       .walk_busy_o      (walk_busy),
@@ -84,14 +90,18 @@ module hlv_formal_train
   hlv_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .victim_req_i   (victim_req),
-      .victim_rsp_o   (victim_rsp),
-      .nru_touch_i    (nru_touch),
-      .occupancy_add_i(occupancy_add),
-      .occupancy_sub_i(occupancy_sub),
-      .occupancy_o    (occupancy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_flags_set_i('0),
+      .lookup_flags_o    (lookup_flags),
+      .lane_flags_set_i  (lane_flags_set),
+      .lane_flags_o      (lane_flags),
+      .line_change_i     (line_change),
+      .partition_clear_i (partition_clear_i),
+      .victim_req_i      (victim_req),
+      .victim_rsp_o      (victim_rsp),
+      .nru_touch_i       (nru_touch),
+      .occupancy_o       (occupancy)
   );
 
   // Start from reset
@@ -155,6 +165,24 @@ module hlv_formal_train
       end
     end
   end
+
+  // Count the cycles the walk operation waits, as the arbiter proof does
+  logic [WalkWaitBits-1:0] walk_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (lane_grant_i[WalkLane] || !lane_req[WalkLane].valid) begin
+      walk_wait_q <= '0;
+    end else if (32'(walk_wait_q) != Cfg.WalkWait) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+
+  // A walk operation is urgent only after waiting, which the arbiter proof assumes
+  a_walk_urgent_waited :
+  assert property (@(posedge clk_i) !rst_ni || !lane_req[WalkLane].urgent ||
+      (lane_req[WalkLane].valid && 32'(walk_wait_q) >= Cfg.WalkWait));
 
   // Tie the lane's keep decision to an operation in S1. The bound proof frees this
   // decision with a cutpoint and assumes the link, which the lane proof asserts.
@@ -360,7 +388,7 @@ module hlv_formal_train
 
   c_issued_late :
   cover property (@(posedge clk_i) rst_ni && watch_state_q == WatchLane && lane_stage_q == 2'd1 &&
-      32'(age_q) > 2 * (Cfg.UrgentWait + 3));
+      32'(age_q) > 2 * IssueWait);
 
   // The watched update keeps its place and its contents
   a_stage_entry :

@@ -33,8 +33,8 @@ prep -top hlv_formal_train
 # Free the lane's decisions for the bound, which holds whatever they are
 cut: cutpoint w:*u_lane.s1_keep w:*u_lane.stale_o w:*u_lane.refusal_o
 cut: chformal -remove c:a_written
-bound: chformal -remove c:a_stage_entry c:a_queue_entry c:a_ahead_in_queue c:a_queue_pointers c:a_queue_slot
-order: chformal -remove c:a_update_bound c:a_head_bound
+bound: chformal -remove c:a_stage_entry c:a_queue_entry c:a_ahead_in_queue c:a_queue_pointers c:a_queue_slot c:a_walk_urgent_waited
+order: chformal -remove c:a_update_bound c:a_head_bound c:a_walk_urgent_waited
 cover: chformal -assert -remove
 cover_lane: chformal -cover -remove c:c_issued_late
 cover_bound: chformal -cover -remove c:c_written

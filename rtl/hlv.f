@@ -2,6 +2,7 @@ rtl/hlv_pkg.sv
 rtl/hlv_ram_1r1w.sv
 rtl/hlv_table.sv
 rtl/hlv_conf.sv
+rtl/hlv_lookup_arb.sv
 rtl/hlv_lookup.sv
 rtl/hlv_vpq.sv
 rtl/hlv_validate.sv

@@ -1,4 +1,4 @@
-// Replacement, NRU bits and occupancy
+// Line flops, replacement, NRU bits and occupancy
 
 module hlv_alloc
   import hlv_pkg::*;
@@ -6,34 +6,82 @@ module hlv_alloc
     parameter hlv_cfg_t Cfg = HlvCfgDefault,
     localparam int unsigned OccupancyBits = $clog2(NumWays * (1 << Cfg.SetBits) + 1)
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  hlv_victim_req_t [NumThreads-1:0]                    victim_req_i,
-    output hlv_victim_rsp_t [NumThreads-1:0]                    victim_rsp_o,
-    input  hlv_nru_touch_t  [NumThreads-1:0]                    nru_touch_i,
-    input  logic            [NumThreads-1:0]                    occupancy_add_i,
-    input  logic            [NumThreads-1:0][              2:0] occupancy_sub_i,
-    output logic            [NumThreads-1:0][OccupancyBits-1:0] occupancy_o
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic             [NumLookupPorts-1:0][   MaxSetBits-1:0] lookup_flags_set_i,
+    output hlv_line_flags_t  [NumLookupPorts-1:0]                    lookup_flags_o,
+    input  logic             [      NumLanes-1:0][   MaxSetBits-1:0] lane_flags_set_i,
+    output hlv_line_flags_t  [      NumLanes-1:0]                    lane_flags_o,
+    // The walk lane only clears, and the thread lanes only allocate
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hlv_line_change_t [      NumLanes-1:0]                    line_change_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                     partition_clear_i,
+    input  hlv_victim_req_t  [    NumThreads-1:0]                    victim_req_i,
+    output hlv_victim_rsp_t  [    NumThreads-1:0]                    victim_rsp_o,
+    input  hlv_nru_touch_t   [    NumThreads-1:0]                    nru_touch_i,
+    output logic             [    NumThreads-1:0][OccupancyBits-1:0] occupancy_o
 );
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned NumSets = 1 << SetBits;
   localparam int unsigned OwnCountBits = $clog2(NumWays + 1);
-  localparam logic [OccupancyBits-1:0] MaxOccupancy = OccupancyBits'(NumWays * NumSets);
+  localparam int unsigned HeldStages = 2;
+  localparam int unsigned DeltaBits = 3;
+  // Half of each way: ways 0 and 1 belong to thread 0 in partitioned mode
+  localparam logic [NumWays-1:0] WayHalf = 4'b1100;
 
-  logic [   NumSets-1:0][      NumWays-1:0] nru_q;
-  logic [   NumSets-1:0][      NumWays-1:0] nru_d;
-  logic [NumThreads-1:0][OccupancyBits-1:0] occupancy_q;
+  typedef logic [SetBits-1:0] set_t;
 
-  logic [NumThreads-1:0][      NumWays-1:0] own;
-  logic [NumThreads-1:0][ OwnCountBits-1:0] own_count;
-  logic [NumThreads-1:0][      NumWays-1:0] candidates;
-  logic [NumThreads-1:0][      NumWays-1:0] invalid;
-  logic [NumThreads-1:0][      NumWays-1:0] fresh;
+  // Victim held while its operation is in S2 and S3
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    logic [1:0] way;
+  } held_t;
 
-  logic [NumThreads-1:0][      SetBits-1:0] touch_set;
-  logic                                     same_set;
-  logic [NumThreads-1:0][      NumWays-1:0] touched;
+  // Line flops
+  logic            [   NumSets-1:0][      NumWays-1:0] valid_q;
+  logic            [   NumSets-1:0][      NumWays-1:0] owner_q;
+  logic            [   NumSets-1:0][      NumWays-1:0] valid_d;
+  logic            [   NumSets-1:0][      NumWays-1:0] owner_d;
+  logic            [   NumSets-1:0][      NumWays-1:0] nru_q;
+  logic            [   NumSets-1:0][      NumWays-1:0] nru_d;
+  logic            [NumThreads-1:0][OccupancyBits-1:0] occupancy_q;
+  logic            [NumThreads-1:0][OccupancyBits-1:0] occupancy_d;
+  logic            [NumThreads-1:0][OccupancyBits-1:0] outside_q;
+  logic            [NumThreads-1:0][OccupancyBits-1:0] outside_d;
+
+  // Changes of this cycle
+  set_t            [  NumLanes-1:0]                    change_set;
+  logic            [  NumLanes-1:0][      NumWays-1:0] alloc_ways;
+  logic            [   NumWays-1:0]                    walk_clear;
+  logic            [   NumWays-1:0]                    walk_taken;
+  hlv_line_flags_t                                     walk_old;
+  logic            [NumThreads-1:0]                    alloc_old_valid;
+  logic            [NumThreads-1:0]                    alloc_old_owner;
+  logic            [NumThreads-1:0][    DeltaBits-1:0] occupancy_add;
+  logic            [NumThreads-1:0][    DeltaBits-1:0] occupancy_sub;
+  logic            [NumThreads-1:0][    DeltaBits-1:0] outside_add;
+  logic            [NumThreads-1:0][    DeltaBits-1:0] outside_sub;
+
+  // Victim choice
+  held_t           [NumThreads-1:0][   HeldStages-1:0] held_q;
+  logic                                                favourite_q;
+  logic                                                contest;
+  logic            [NumThreads-1:0]                    chooses_second;
+  logic            [NumThreads-1:0][      NumWays-1:0] own;
+  logic            [NumThreads-1:0][ OwnCountBits-1:0] own_count;
+  logic            [NumThreads-1:0][      NumWays-1:0] allowed;
+  logic            [NumThreads-1:0][      NumWays-1:0] held_ways;
+  logic            [NumThreads-1:0][      NumWays-1:0] candidates;
+  logic            [NumThreads-1:0][      NumWays-1:0] first_pick;
+  logic            [NumThreads-1:0]                    first_refuse;
+
+  // NRU touches
+  set_t            [NumThreads-1:0]                    touch_set;
+  logic                                                same_set;
+  logic            [NumThreads-1:0][      NumWays-1:0] touched;
 
   // Lowest way of a mask
   function automatic logic [1:0] first_way(logic [NumWays-1:0] mask);
@@ -47,18 +95,185 @@ module hlv_alloc
     return way;
   endfunction
 
+  // Victim among candidates: invalid first, then not recently trained, then the lowest
+  function automatic logic [1:0] pick_way(logic [NumWays-1:0] candidate,
+                                          logic [NumWays-1:0] way_valid, logic [NumWays-1:0] nru);
+    if ((candidate & ~way_valid) != '0) begin
+      return first_way(candidate & ~way_valid);
+    end
+    if ((candidate & ~nru) != '0) begin
+      return first_way(candidate & ~nru);
+    end
+    return first_way(candidate);
+  endfunction
+
   // NRU bits of a set after one touch
   function automatic logic [NumWays-1:0] touch(logic [NumWays-1:0] bits, logic [1:0] way,
-                                               logic [NumWays-1:0] allowed);
+                                               logic [NumWays-1:0] allowed_ways);
     logic [NumWays-1:0] next;
     next = bits | (NumWays'(1) << way);
-    if ((next & allowed) == allowed) begin
-      next = (next & ~allowed) | (NumWays'(1) << way);
+    if ((next & allowed_ways) == allowed_ways) begin
+      next = (next & ~allowed_ways) | (NumWays'(1) << way);
     end
     return next;
   endfunction
 
-  // Choose the victims
+  // Flops of one set with the changes of this cycle: walk clears, then lane
+  // allocations, then the partition clear
+  function automatic hlv_line_flags_t landed_flags(
+      set_t set, logic [NumWays-1:0] valid, logic [NumWays-1:0] owner, set_t [NumLanes-1:0] sets,
+      logic [NumLanes-1:0][NumWays-1:0] allocations, logic [NumWays-1:0] clear,
+      logic partition_clear);
+    hlv_line_flags_t flags;
+    flags.valid = valid;
+    flags.owner = owner;
+    if (sets[WalkLane] == set) begin
+      flags.valid &= ~clear;
+    end
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      if (sets[lane] == set) begin
+        flags.valid |= allocations[lane];
+        flags.owner = (flags.owner & ~allocations[lane]) | (allocations[lane] & {NumWays{1'(lane)}});
+      end
+    end
+    if (partition_clear) begin
+      flags.valid &= ~(flags.owner ^ WayHalf);
+    end
+    return flags;
+  endfunction
+
+  // Decode the changes of this cycle
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      change_set[lane] = line_change_i[lane].set[SetBits-1:0];
+    end
+    alloc_ways = '0;
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      if (line_change_i[lane].allocate) begin
+        alloc_ways[lane] = NumWays'(1) << line_change_i[lane].way;
+      end
+    end
+    walk_clear = line_change_i[WalkLane].clear;
+  end
+
+  // Read ports
+  always_comb begin
+    for (int port = 0; port < NumLookupPorts; port++) begin
+      lookup_flags_o[port] = landed_flags(
+        lookup_flags_set_i[port][SetBits-1:0],
+        valid_q[lookup_flags_set_i[port][SetBits-1:0]],
+        owner_q[lookup_flags_set_i[port][SetBits-1:0]],
+        change_set,
+        alloc_ways,
+        walk_clear,
+        partition_clear_i
+      );
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_flags_o[lane] = landed_flags(
+        lane_flags_set_i[lane][SetBits-1:0],
+        valid_q[lane_flags_set_i[lane][SetBits-1:0]],
+        owner_q[lane_flags_set_i[lane][SetBits-1:0]],
+        change_set,
+        alloc_ways,
+        walk_clear,
+        partition_clear_i
+      );
+    end
+  end
+
+  // Apply the changes at the end of the cycle
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      {valid_d[set], owner_d[set]} = landed_flags(
+        set_t'(set),
+        valid_q[set],
+        owner_q[set],
+        change_set,
+        alloc_ways,
+        walk_clear,
+        partition_clear_i
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      owner_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      owner_q <= owner_d;
+    end
+  end
+
+  // Count the transitions of the changed ways. A lane allocation over a way
+  // that the walk clears in the same cycle counts once, as the allocation.
+  always_comb begin
+    walk_old.valid = valid_q[change_set[WalkLane]];
+    walk_old.owner = owner_q[change_set[WalkLane]];
+    walk_taken = walk_clear;
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      alloc_old_valid[lane] = valid_q[change_set[lane]][line_change_i[lane].way];
+      alloc_old_owner[lane] = owner_q[change_set[lane]][line_change_i[lane].way];
+      if (change_set[lane] == change_set[WalkLane]) begin
+        walk_taken &= ~alloc_ways[lane];
+      end
+    end
+
+    occupancy_add = '0;
+    occupancy_sub = '0;
+    outside_add   = '0;
+    outside_sub   = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      if (walk_taken[way] && walk_old.valid[way]) begin
+        occupancy_sub[walk_old.owner[way]] += DeltaBits'(1);
+        if (walk_old.owner[way] != WayHalf[way]) begin
+          outside_sub[walk_old.owner[way]] += DeltaBits'(1);
+        end
+      end
+    end
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      if (line_change_i[lane].allocate) begin
+        occupancy_add[lane] += DeltaBits'(1);
+        if (line_change_i[lane].way[1] != 1'(lane)) begin
+          outside_add[lane] += DeltaBits'(1);
+        end
+        if (alloc_old_valid[lane]) begin
+          occupancy_sub[alloc_old_owner[lane]] += DeltaBits'(1);
+          if (alloc_old_owner[lane] != line_change_i[lane].way[1]) begin
+            outside_sub[alloc_old_owner[lane]] += DeltaBits'(1);
+          end
+        end
+      end
+    end
+
+    // The partition clear removes every line outside its owner's half last
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      outside_d[thread] = outside_q[thread] + OccupancyBits'(outside_add[thread]) -
+          OccupancyBits'(outside_sub[thread]);
+      occupancy_d[thread] = occupancy_q[thread] + OccupancyBits'(occupancy_add[thread]) -
+          OccupancyBits'(occupancy_sub[thread]);
+      if (partition_clear_i) begin
+        occupancy_d[thread] = occupancy_d[thread] - outside_d[thread];
+        outside_d[thread]   = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_q <= '0;
+      outside_q   <= '0;
+    end else begin
+      occupancy_q <= occupancy_d;
+      outside_q   <= outside_d;
+    end
+  end
+
+  assign occupancy_o = occupancy_q;
+
+  // Find the candidates of each thread
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       own[thread] = victim_req_i[thread].way_valid &
@@ -68,25 +283,73 @@ module hlv_alloc
         own_count[thread] = own_count[thread] + OwnCountBits'(own[thread][way]);
       end
 
-      // Candidate ways under the sharing mode and the cap
+      // Ways under the sharing mode and the cap
       if (victim_req_i[thread].sharing == SharingPartitioned) begin
-        candidates[thread] = victim_req_i[thread].thread ? 4'b1100 : 4'b0011;
+        allowed[thread] = victim_req_i[thread].thread ? 4'b1100 : 4'b0011;
       end else if (own_count[thread] < victim_req_i[thread].cap) begin
-        candidates[thread] = '1;
+        allowed[thread] = '1;
       end else begin
-        candidates[thread] = own[thread];
+        allowed[thread] = own[thread];
       end
-      invalid[thread] = candidates[thread] & ~victim_req_i[thread].way_valid;
-      fresh[thread] = candidates[thread] & ~nru_q[victim_req_i[thread].set[SetBits-1:0]];
 
-      // Invalid first, then not recently trained, then the lowest
-      victim_rsp_o[thread].refuse = victim_req_i[thread].valid && (candidates[thread] == '0);
-      if (invalid[thread] != '0) begin
-        victim_rsp_o[thread].way = first_way(invalid[thread]);
-      end else if (fresh[thread] != '0) begin
-        victim_rsp_o[thread].way = first_way(fresh[thread]);
+      // Remove the victims the other lane holds in this set
+      held_ways[thread] = '0;
+      for (int stage = 0; stage < HeldStages; stage++) begin
+        if (held_q[1-thread][stage].valid &&
+            (held_q[1-thread][stage].set == victim_req_i[thread].set[SetBits-1:0])) begin
+          held_ways[thread][held_q[1-thread][stage].way] = 1'b1;
+        end
+      end
+      candidates[thread] = allowed[thread] & ~held_ways[thread];
+      first_refuse[thread] = candidates[thread] == '0;
+      first_pick[thread] = NumWays'(1) << pick_way(
+        candidates[thread],
+        victim_req_i[thread].way_valid,
+        nru_q[victim_req_i[thread].set[SetBits-1:0]]
+      );
+    end
+  end
+
+  // Let the favourite choose first when both lanes ask in one set
+  assign contest = victim_req_i[0].valid && victim_req_i[1].valid &&
+      (victim_req_i[0].set[SetBits-1:0] == victim_req_i[1].set[SetBits-1:0]);
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      chooses_second[thread] = contest && (favourite_q != 1'(thread)) && !first_refuse[1-thread];
+      if (chooses_second[thread]) begin
+        victim_rsp_o[thread].refuse = victim_req_i[thread].valid &&
+            ((candidates[thread] & ~first_pick[1-thread]) == '0);
+        victim_rsp_o[thread].way = pick_way(
+          candidates[thread] & ~first_pick[1-thread],
+          victim_req_i[thread].way_valid,
+          nru_q[victim_req_i[thread].set[SetBits-1:0]]
+        );
       end else begin
-        victim_rsp_o[thread].way = first_way(candidates[thread]);
+        victim_rsp_o[thread].refuse = victim_req_i[thread].valid && first_refuse[thread];
+        victim_rsp_o[thread].way = pick_way(
+          candidates[thread],
+          victim_req_i[thread].way_valid,
+          nru_q[victim_req_i[thread].set[SetBits-1:0]]
+        );
+      end
+    end
+  end
+
+  // Hold the chosen victims and pass the favourite after a contest
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      favourite_q <= 1'b0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        held_q[thread][0].valid <= victim_req_i[thread].valid && !victim_rsp_o[thread].refuse;
+        held_q[thread][0].set <= victim_req_i[thread].set[SetBits-1:0];
+        held_q[thread][0].way <= victim_rsp_o[thread].way;
+        held_q[thread][1] <= held_q[thread][0];
+      end
+      if (contest) begin
+        favourite_q <= !favourite_q;
       end
     end
   end
@@ -117,45 +380,65 @@ module hlv_alloc
     end
   end
 
-  // Count the valid lines of each owner
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupancy_q <= '0;
-    end else begin
-      for (int thread = 0; thread < NumThreads; thread++) begin
-        occupancy_q[thread] <= occupancy_q[thread] + OccupancyBits'(occupancy_add_i[thread]) -
-            OccupancyBits'(occupancy_sub_i[thread]);
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NumThreads-1:0][OccupancyBits-1:0] flop_count;
+  logic [NumThreads-1:0][OccupancyBits-1:0] outside_count;
+
+  // Count the valid lines of each owner, and those outside their owner's half
+  always_comb begin
+    flop_count = '0;
+    outside_count = '0;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        if (valid_q[set][way]) begin
+          flop_count[owner_q[set][way]] += OccupancyBits'(1);
+          if (owner_q[set][way] != WayHalf[way]) begin
+            outside_count[owner_q[set][way]] += OccupancyBits'(1);
+          end
+        end
       end
     end
   end
 
-  assign occupancy_o = occupancy_q;
-
-  // Assertions
-`ifndef SYNTHESIS
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert
-    a_occupancy_no_underflow :
+    a_occupancy_flop_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        {1'b0, occupancy_q[thread]} + (OccupancyBits + 1)'(occupancy_add_i[thread]) >=
-        (OccupancyBits + 1)'(occupancy_sub_i[thread]));
+        occupancy_q[thread] == flop_count[thread]);
 
-    a_occupancy_no_overflow :
+    a_outside_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        {1'b0, occupancy_q[thread]} + (OccupancyBits + 1)'(occupancy_add_i[thread]) <=
-        {1'b0, MaxOccupancy} + (OccupancyBits + 1)'(occupancy_sub_i[thread]));
+        outside_q[thread] == outside_count[thread]);
 
     a_victim_is_candidate :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         victim_req_i[thread].valid && !victim_rsp_o[thread].refuse |->
         candidates[thread][victim_rsp_o[thread].way]);
+
+    // An allocation never picks a way that the other lane holds
+    a_victim_not_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        victim_req_i[thread].valid && !victim_rsp_o[thread].refuse |->
+        !held_ways[thread][victim_rsp_o[thread].way]);
+
+    a_thread_lane_only_allocates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_change_i[thread].allocate |-> line_change_i[thread].clear == '0);
   end
 
-  // Two updates of one set in one cycle are shared-mode hits in different halves
-  a_touches_disjoint :
+  // Two lanes never take the same way of one set in one cycle
+  a_victims_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      nru_touch_i[0].valid && nru_touch_i[1].valid && same_set |->
-      ((nru_touch_i[0].allowed & nru_touch_i[1].allowed) == '0) ||
-      (nru_touch_i[0].way[1] != nru_touch_i[1].way[1]));
+      contest && !victim_rsp_o[0].refuse && !victim_rsp_o[1].refuse |->
+      victim_rsp_o[0].way != victim_rsp_o[1].way);
+
+  a_allocations_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_change_i[0].allocate && line_change_i[1].allocate &&
+      (change_set[0] == change_set[1]) |-> line_change_i[0].way != line_change_i[1].way);
+
+  a_walk_only_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_change_i[WalkLane].allocate);
 `endif
 
 endmodule

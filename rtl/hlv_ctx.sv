@@ -22,6 +22,7 @@ module hlv_ctx
     output hlv_mode_t                                                   mode_o,
     output logic                                                        init_busy_o,
     output logic                [    NumDomains-1:0]                    suppress_o,
+    output logic                                                        partition_clear_o,
     output logic                                                        init_meta_o,
     output logic                                                        init_counter_o,
     output logic                [CounterRowBits-1:0]                    init_row_o,
@@ -43,6 +44,8 @@ module hlv_ctx
   localparam int unsigned CounterPageLsb = 8;
   localparam int unsigned CounterPageBits = ApbAddrBits - CounterPageLsb;
   localparam logic [CounterRowBits-1:0] LastInitRow = {CounterRowBits{1'b1}};
+  // Cycles from a change to partitioned mode to the clear of the lines outside their half
+  localparam int unsigned ClearDelay = 3;
 
   // Register offsets
   localparam logic [ApbAddrBits-1:0] AddrId = 12'h000;
@@ -115,14 +118,12 @@ module hlv_ctx
   logic                                     sharing_request;
   logic                                     partition_request;
   logic                                     sharing_pending;
+  logic [      ClearDelay-1:0]              clear_delay_q;
 
   logic [      NumDomains-1:0]              walk_active_mask;
   logic [      NumDomains-1:0]              walk_pending_mask;
   logic                                     walk_active;
   logic                                     walk_pending;
-  logic                                     partition_active;
-  logic                                     partition_pending;
-  logic                                     walk_finish;
 
   // Upper write data and PPROT[2:1] have no field
   /* verilator lint_off UNUSEDSIGNAL */
@@ -257,19 +258,29 @@ module hlv_ctx
     end
   end
 
-  // Leaving shared mode takes effect at once and queues a partition walk
+  // Leaving shared mode takes effect at once and clears the lines outside their
+  // owner's half three cycles later, once the updates issued under shared mode have
+  // written their lines
   assign sharing_request   = ctrl_write ? pwdata_i[CtrlSharing] : ctrl_sharing_q;
   assign partition_request = ctrl_write && !pwdata_i[CtrlSharing] && sharing_effective_q;
   assign sharing_pending   = ctrl_sharing_q && !sharing_effective_q;
 
-  // Enter shared mode only once no partition walk runs or waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_delay_q <= '0;
+    end else begin
+      clear_delay_q <= {clear_delay_q[ClearDelay-2:0], partition_request};
+    end
+  end
+
+  assign partition_clear_o = clear_delay_q[ClearDelay-1];
+
+  // Hold a return to shared mode until the clear, so that it applies after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sharing_effective_q <= 1'b0;
-    end else if (!sharing_request) begin
-      sharing_effective_q <= 1'b0;
-    end else if (!partition_pending && (!partition_active || walk_finish)) begin
-      sharing_effective_q <= 1'b1;
+    end else begin
+      sharing_effective_q <= sharing_request && (clear_delay_q[ClearDelay-2:0] == '0);
     end
   end
 
@@ -295,23 +306,19 @@ module hlv_ctx
   hlv_ctx_walk #(
       .Cfg(Cfg)
   ) u_walk (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .init_busy_i        (init_busy_q),
-      .inval_i            (inval),
-      .inval_domain_i     (pwdata_i[InvalDomain+:DomainBits]),
-      .partition_request_i(partition_request),
-      .walk_req_o         (walk_req_o),
-      .walk_issue_i       (walk_issue_i),
-      .walk_busy_i        (walk_busy_i),
-      .suppress_o         (suppress_o),
-      .active_mask_o      (walk_active_mask),
-      .pending_mask_o     (walk_pending_mask),
-      .active_o           (walk_active),
-      .pending_o          (walk_pending),
-      .partition_active_o (partition_active),
-      .partition_pending_o(partition_pending),
-      .finish_o           (walk_finish)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_busy_i   (init_busy_q),
+      .inval_i       (inval),
+      .inval_domain_i(pwdata_i[InvalDomain+:DomainBits]),
+      .walk_req_o    (walk_req_o),
+      .walk_issue_i  (walk_issue_i),
+      .walk_busy_i   (walk_busy_i),
+      .suppress_o    (suppress_o),
+      .active_mask_o (walk_active_mask),
+      .pending_mask_o(walk_pending_mask),
+      .active_o      (walk_active),
+      .pending_o     (walk_pending)
   );
 
   hlv_ctx_counters u_counters (
@@ -389,9 +396,13 @@ module hlv_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_o.valid |-> walk_req_o.domains == walk_active_mask);
 
-  // Shared mode never overlaps a running or queued partition walk
+  // Shared mode never overlaps a pending partition clear
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mode_o.sharing == SharingShared |-> !partition_active && !partition_pending);
+      mode_o.sharing == SharingShared |-> clear_delay_q == '0);
+
+  // The clear follows a change from shared to partitioned mode by three cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      partition_clear_o |-> $past(partition_request, ClearDelay));
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

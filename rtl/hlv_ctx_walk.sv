@@ -10,7 +10,6 @@ module hlv_ctx_walk
     input  logic                           init_busy_i,
     input  logic                           inval_i,
     input  logic          [DomainBits-1:0] inval_domain_i,
-    input  logic                           partition_request_i,
     output hlv_walk_req_t                  walk_req_o,
     input  logic                           walk_issue_i,
     input  logic                           walk_busy_i,
@@ -18,10 +17,7 @@ module hlv_ctx_walk
     output logic          [NumDomains-1:0] active_mask_o,
     output logic          [NumDomains-1:0] pending_mask_o,
     output logic                           active_o,
-    output logic                           pending_o,
-    output logic                           partition_active_o,
-    output logic                           partition_pending_o,
-    output logic                           finish_o
+    output logic                           pending_o
 );
 
   localparam int unsigned SetBits = Cfg.SetBits;
@@ -31,9 +27,7 @@ module hlv_ctx_walk
   logic                  issuing_q;
   logic [   SetBits-1:0] set_q;
   logic [NumDomains-1:0] active_mask_q;
-  logic                  active_partition_q;
   logic [NumDomains-1:0] pending_mask_q;
-  logic                  pending_partition_q;
   logic [NumDomains-1:0] inval_mask;
   logic                  pending_any;
   logic                  start;
@@ -46,7 +40,7 @@ module hlv_ctx_walk
   end
 
   // Start when idle and something waits, end once the last operation has left the pipeline
-  assign pending_any = (pending_mask_q != '0) || pending_partition_q;
+  assign pending_any = pending_mask_q != '0;
   assign start = !active_q && pending_any && !init_busy_i;
   assign finish = active_q && !issuing_q && !walk_busy_i;
 
@@ -55,15 +49,12 @@ module hlv_ctx_walk
     if (!rst_ni) begin
       active_q <= 1'b0;
       active_mask_q <= '0;
-      active_partition_q <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
       active_mask_q <= pending_mask_q;
-      active_partition_q <= pending_partition_q;
     end else if (finish) begin
       active_q <= 1'b0;
       active_mask_q <= '0;
-      active_partition_q <= 1'b0;
     end
   end
 
@@ -106,10 +97,8 @@ module hlv_ctx_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_mask_q <= '0;
-      pending_partition_q <= 1'b0;
     end else begin
       pending_mask_q <= (start ? '0 : pending_mask_q) | inval_mask;
-      pending_partition_q <= (start ? 1'b0 : pending_partition_q) || partition_request_i;
     end
   end
 
@@ -118,7 +107,6 @@ module hlv_ctx_walk
     walk_req_o = '0;
     walk_req_o.valid = issuing_q;
     walk_req_o.set = MaxSetBits'(set_q);
-    walk_req_o.partition = active_partition_q;
     walk_req_o.domains = active_mask_q;
   end
 
@@ -127,9 +115,6 @@ module hlv_ctx_walk
   assign pending_mask_o = pending_mask_q;
   assign active_o = active_q;
   assign pending_o = pending_any;
-  assign partition_active_o = active_partition_q;
-  assign partition_pending_o = pending_partition_q;
-  assign finish_o = finish;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -143,11 +128,10 @@ module hlv_ctx_walk
 
   // Requests and walk masks exist only during a walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !active_q |-> !issuing_q && (active_mask_q == '0) && !active_partition_q);
+      !active_q |-> !issuing_q && (active_mask_q == '0));
 
   // Every walk has something to invalidate
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(active_q) |-> (active_mask_q != '0) || active_partition_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(active_q) |-> active_mask_q != '0);
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

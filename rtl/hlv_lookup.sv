@@ -1,4 +1,4 @@
-// Lookup pipeline and half-bank read arbiter
+// Lookup pipeline
 
 module hlv_lookup
   import hlv_pkg::*;
@@ -32,7 +32,9 @@ module hlv_lookup
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en_o,
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_o,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
-    input hlv_hb_write_t [NumHalfBanks-1:0] table_write_i,
+    input hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_i,
+    output logic [NumLookupPorts-1:0][MaxSetBits-1:0] flags_set_o,
+    input hlv_line_flags_t [NumLookupPorts-1:0] flags_i,
     output hlv_conf_req_t [NumLookupPorts-1:0] conf_req_o,
     output hlv_values_t [NumLookupPorts-1:0] conf_values_o,
     input logic [NumLookupPorts-1:0] conf_predict_i,
@@ -42,21 +44,33 @@ module hlv_lookup
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned BankBits = Cfg.BankBits;
-  localparam int unsigned NumReadPorts = NumReadCopies * NumHalfBanks;
+  localparam int unsigned HalfBankBits = BankBits + 1;
   localparam int unsigned WayBits = $clog2(NumWays);
 
-  typedef logic [NumReadPorts-1:0] read_mask_t;
-  typedef logic [NumHalfBanks-1:0] write_mask_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [RowBits-1:0] row_t;
+  typedef logic [HalfBankBits-1:0] half_bank_t;
+
+  // Line write of one copy in one cycle. Only the copy's own lane writes it,
+  // one line at a time, so one way and one value row describe the write.
+  typedef struct packed {
+    logic meta_en;
+    half_bank_t meta_half_bank;
+    logic meta_way;
+    row_t meta_row;
+    hlv_meta_t meta;
+    logic value_en;
+    half_bank_t value_half_bank;
+    logic value_way;
+    row_t value_row;
+  } copy_write_t;
 
   // Lookup fields carried from C0 to C1
   typedef struct packed {
     logic thread;
     logic [DomainBits-1:0] domain;
     logic [TagBits-1:0] tag;
-    bank_t bank;
-    row_t row;
+    logic [SetBits-1:0] set;
     logic [1:0] halves;
     logic [RobIdBits-1:0] rob_id;
     logic [VpqIdxBits-1:0] vpq_idx;
@@ -67,12 +81,10 @@ module hlv_lookup
   // Lookup fields carried from C1 to C2
   typedef struct packed {
     logic thread;
-    logic [BankBits:0] half_bank;
     logic [RobIdBits-1:0] rob_id;
     logic [VpqIdxBits-1:0] vpq_idx;
     logic [WayBits-1:0] way;
     logic [GenBits-1:0] gen;
-    hlv_values_t values;
   } c2_data_t;
 
   // Pipeline control of one lookup
@@ -83,26 +95,6 @@ module hlv_lookup
     hlv_reason_e reason;
   } stage_ctrl_t;
 
-  // Read ports of one copy and the given halves of a bank
-  function automatic read_mask_t read_mask(logic copy, bank_t bank, logic [1:0] halves);
-    read_mask_t mask;
-    for (int unsigned c = 0; c < NumReadCopies; c++) begin
-      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        mask[c*NumHalfBanks+hb] = (c == 32'(copy)) && (bank_t'(hb >> 1) == bank) && halves[hb&1];
-      end
-    end
-    return mask;
-  endfunction
-
-  // Write slots of the given halves of a bank
-  function automatic write_mask_t write_mask(bank_t bank, logic [1:0] halves);
-    write_mask_t mask;
-    for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-      mask[hb] = (bank_t'(hb >> 1) == bank) && halves[hb&1];
-    end
-    return mask;
-  endfunction
-
   // The occupancy caps are for allocation only and not read here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_caps;
@@ -111,25 +103,24 @@ module hlv_lookup
 
   // C0: hash, kill and admission
 
-  logic        [NumLookupPorts-1:0][SetBits-1:0] set_c0;
-  bank_t       [NumLookupPorts-1:0]              bank_c0;
-  row_t        [NumLookupPorts-1:0]              row_c0;
-  logic        [NumLookupPorts-1:0][TagBits-1:0] tag_c0;
-  logic        [NumLookupPorts-1:0][        1:0] halves_c0;
-  read_mask_t  [NumLookupPorts-1:0]              need_c0;
-  logic        [NumLookupPorts-1:0]              live_c0;
-  logic        [NumLookupPorts-1:0]              candidate_c0;
-  logic        [NumLookupPorts-1:0]              request_c0;
-  logic        [NumLookupPorts-1:0]              admitted_c0;
-  hlv_reason_e [NumLookupPorts-1:0]              reason_c0;
+  logic        [NumLookupPorts-1:0][   SetBits-1:0] set_c0;
+  logic        [NumLookupPorts-1:0][   TagBits-1:0] tag_c0;
+  logic        [NumLookupPorts-1:0][           1:0] halves_c0;
+  logic        [NumLookupPorts-1:0]                 live_c0;
+  logic        [NumLookupPorts-1:0]                 candidate_c0;
+  logic        [NumLookupPorts-1:0]                 request_c0;
+  logic        [NumLookupPorts-1:0]                 admitted_c0;
+  hlv_reason_e [NumLookupPorts-1:0]                 reason_c0;
+  logic        [NumLookupPorts-1:0]                 thread_c0;
+  logic        [NumLookupPorts-1:0][DomainBits-1:0] domain_c0;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       // Hash the PC
       set_c0[p] = lookup_req_i[p].pc[SetBits:1];
-      bank_c0[p] = set_c0[p][BankBits-1:0];
-      row_c0[p] = set_c0[p][SetBits-1:BankBits];
       tag_c0[p] = hlv_tag_fold(lookup_req_i[p].pc, SetBits);
+      thread_c0[p] = lookup_req_i[p].thread;
+      domain_c0[p] = lookup_req_i[p].domain;
 
       // Drop lookups squashed by a flush of their thread
       live_c0[p] = lookup_req_i[p].valid &&
@@ -160,7 +151,6 @@ module hlv_lookup
       end else begin
         halves_c0[p] = lookup_req_i[p].thread ? 2'b10 : 2'b01;
       end
-      need_c0[p] = read_mask(lookup_req_i[p].thread, bank_c0[p], halves_c0[p]);
 
       // Ask the VPQ for an entry
       vpq_alloc_o[p].valid = request_c0[p];
@@ -174,285 +164,114 @@ module hlv_lookup
 
   // C0/S0: read port arbiter
 
-  logic                                                 favourite_q;
-  read_mask_t  [      NumLanes-1:0]                     lane_read_need;
-  write_mask_t [      NumLanes-1:0]                     lane_write_need;
-  logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] identical;
-  logic        [NumLookupPorts-1:0][NumLookupPorts-1:0] overlap;
-  logic        [    NumThreads-1:0][NumLookupPorts-1:0] lane_matches;
-  logic                                                 lanes_write_clash;
-  read_mask_t                                           candidate_need;
+  logic [NumLookupPorts-1:0] group_grant_c0;
+  logic [NumLookupPorts-1:0] leader_grant_c0;
 
-  // Decode the ports and slots each lane needs
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      lane_read_need[lane]  = '0;
-      lane_write_need[lane] = '0;
-      if (lane_req_i[lane].valid && lane_req_i[lane].read) begin
-        lane_read_need[lane] = read_mask(lane_req_i[lane].copy, bank_t'(lane_req_i[lane].bank),
-                                         lane_req_i[lane].halves);
-      end
-      if (lane_req_i[lane].valid) begin
-        lane_write_need[lane] = write_mask(bank_t'(lane_req_i[lane].bank), lane_req_i[lane].halves);
-      end
-    end
-    lanes_write_clash = |(lane_write_need[0] & lane_write_need[1]);
-  end
+  hlv_lookup_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_valid_i (candidate_c0),
+      .lookup_thread_i(thread_c0),
+      .lookup_domain_i(domain_c0),
+      .lookup_set_i   (set_c0),
+      .lookup_tag_i   (tag_c0),
+      .lookup_halves_i(halves_c0),
+      .lane_req_i     (lane_req_i),
+      .lookup_grant_o (group_grant_c0),
+      .lookup_read_o  (leader_grant_c0),
+      .lane_grant_o   (lane_grant_o),
+      .lane_ride_o    (lane_ride_o),
+      .meta_rd_en_o   (meta_rd_en_o),
+      .meta_rd_row_o  (meta_rd_row_o)
+  );
 
-  // Compare lookup pairs and collect the ports the candidates need
-  always_comb begin
-    candidate_need = '0;
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      for (int unsigned q = 0; q < NumLookupPorts; q++) begin
-        identical[q][p] = lookup_req_i[q].thread == lookup_req_i[p].thread &&
-            lookup_req_i[q].domain == lookup_req_i[p].domain && set_c0[q] == set_c0[p] &&
-            tag_c0[q] == tag_c0[p];
-        overlap[q][p] = |(need_c0[q] & need_c0[p]);
-      end
-      if (candidate_c0[p]) begin
-        candidate_need |= need_c0[p];
+  // Remember which thread lanes took a port, for their value read in S1
+  logic  [NumThreads-1:0] lane_port_q;
+  bank_t [NumThreads-1:0] lane_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_port_q <= '0;
+      lane_bank_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+        lane_port_q[lane] <= lane_grant_o[lane] && !lane_ride_o[lane] && lane_req_i[lane].read;
+        lane_bank_q[lane] <= bank_t'(lane_req_i[lane].bank);
       end
     end
   end
 
-  // Compare every thread lane with every lookup of its thread. A match needs
-  // exactly the lookup's ports and row.
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-        lane_matches[lane][p] = lane_req_i[lane].valid && lane_req_i[lane].read &&
-            lane_req_i[lane].copy == 1'(lane) && lookup_req_i[p].thread == 1'(lane) &&
-            bank_t'(lane_req_i[lane].bank) == bank_c0[p] &&
-            row_t'(lane_req_i[lane].row) == row_c0[p] &&
-            (lane_req_i[lane].halves & ~halves_c0[p]) == '0 &&
-            lane_req_i[lane].tag == tag_c0[p] &&
-            lane_req_i[lane].domain == lookup_req_i[p].domain;
-      end
-    end
-  end
+  // Own lane writes of each copy
 
-  logic                             walk_urgent;
-  read_mask_t                       walk_read_taken;
-  write_mask_t                      walk_write_taken;
-  logic        [NumLookupPorts-1:0] leader_alone_c0;
-  logic        [NumLookupPorts-1:0] leader_behind_lane_c0;
-  logic        [    NumThreads-1:0] lane_shares;
-  logic        [    NumThreads-1:0] lane_high;
-  logic        [    NumThreads-1:0] lane_high_free;
-  logic        [    NumThreads-1:0] lane_high_grant;
-  logic        [    NumThreads-1:0] lane_takes_reads;
-  logic        [    NumThreads-1:0] lane_low;
-  logic        [    NumThreads-1:0] lane_low_free;
-  logic        [    NumThreads-1:0] lane_low_grant;
-  logic        [      NumLanes-1:0] lane_grant;
-  logic        [      NumLanes-1:0] lane_ride;
-  logic        [      NumLanes-1:0] lane_read_grant;
-  logic        [NumLookupPorts-1:0] leader_grant_c0;
-  logic        [NumLookupPorts-1:0] group_grant_c0;
-  read_mask_t                       lane_read_taken;
-  write_mask_t                      lane_write_taken;
-  logic                             walk_low_grant;
-  read_mask_t                       read_taken;
+  copy_write_t [NumReadCopies-1:0] copy_write;
+  hlv_values_t [NumReadCopies-1:0] copy_values;
+  copy_write_t [NumReadCopies-1:0] copy_write_q;
+  hlv_values_t [NumReadCopies-1:0] copy_values_q;
 
-  // Every request of a thread in one mode needs the same halves, so two of
-  // its requests overlap exactly when they need the same ports. A leader is
-  // therefore the lowest candidate of its ports, and every grant below is a
-  // flat function of the requests rather than a chain in port order.
-  always_comb begin
-    // Grant an urgent walk operation
-    walk_urgent = lane_req_i[WalkLane].valid && lane_req_i[WalkLane].urgent;
-    walk_read_taken = walk_urgent ? lane_read_need[WalkLane] : '0;
-    walk_write_taken = walk_urgent ? lane_write_need[WalkLane] : '0;
-
-    // Find the lookup leaders, against the walk alone and against the walk and
-    // their thread lane
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      leader_alone_c0[p] = candidate_c0[p] && !(|(need_c0[p] & walk_read_taken));
-      for (int unsigned q = 0; q < p; q++) begin
-        if (candidate_c0[q] && overlap[q][p]) begin
-          leader_alone_c0[p] = 1'b0;
-        end
-      end
-      leader_behind_lane_c0[p] = leader_alone_c0[p] &&
-          !(|(need_c0[p] & lane_read_need[lookup_req_i[p].thread]));
-    end
-
-    // Offer the write slots to sharing and urgent thread lanes, favourite first
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_shares[lane] = |(lane_matches[lane] & leader_alone_c0);
-      lane_high[lane] = lane_shares[lane] ||
-          (lane_req_i[lane].valid && lane_req_i[lane].urgent &&
-           !(|(lane_read_need[lane] & walk_read_taken)));
-      lane_high_free[lane] = lane_high[lane] && !(|(lane_write_need[lane] & walk_write_taken));
-    end
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_high_grant[lane] = lane_high_free[lane] &&
-          !(favourite_q != 1'(lane) && lane_high_free[1-lane] && lanes_write_clash);
-      lane_takes_reads[lane] = lane_high_grant[lane] && !lane_shares[lane];
-    end
-
-    // Settle the lookup grants of each thread
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      if (lane_takes_reads[lookup_req_i[p].thread]) begin
-        leader_grant_c0[p] = leader_behind_lane_c0[p];
-      end else begin
-        leader_grant_c0[p] = leader_alone_c0[p];
-      end
-    end
-
-    // Let a later member of a group join its leader's grant. It needs the same
-    // ports, so it never wins them itself.
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      group_grant_c0[p] = leader_grant_c0[p];
-      for (int unsigned q = 0; q < p; q++) begin
-        if (candidate_c0[p] && leader_grant_c0[q] && identical[q][p]) begin
-          group_grant_c0[p] = 1'b1;
-        end
-      end
-    end
-
-    // Grant the thread lanes that neither share nor are urgent, favourite
-    // first. They wait for every candidate that needs one of their ports,
-    // which also covers a lookup they could share.
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_low[lane] = lane_req_i[lane].valid && !lane_req_i[lane].urgent &&
-          !(|(lane_read_need[lane] & (walk_read_taken | candidate_need)));
-      lane_low_free[lane] = lane_low[lane] && !(|(lane_write_need[lane] &
-          (walk_write_taken | (lane_high_grant[1-lane] ? lane_write_need[1-lane] : '0))));
-    end
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_low_grant[lane] = lane_low_free[lane] &&
-          !(favourite_q != 1'(lane) && lane_low_free[1-lane] && lanes_write_clash);
-    end
-
-    // Collect the ports and slots taken by the thread lanes
-    lane_read_taken  = '0;
-    lane_write_taken = '0;
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      if (lane_takes_reads[lane] || lane_low_grant[lane]) begin
-        lane_read_taken |= lane_read_need[lane];
-      end
-      if (lane_high_grant[lane] || lane_low_grant[lane]) begin
-        lane_write_taken |= lane_write_need[lane];
-      end
-    end
-
-    // Grant a walk operation that is not urgent. It waits for every candidate
-    // lookup of its ports, as the thread lanes do.
-    walk_low_grant = lane_req_i[WalkLane].valid && !lane_req_i[WalkLane].urgent &&
-        !(|(lane_read_need[WalkLane] & (candidate_need | lane_read_taken))) &&
-        !(|(lane_write_need[WalkLane] & lane_write_taken));
-
-    // Merge the grants
-    lane_grant = '0;
-    lane_ride = '0;
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      lane_grant[lane] = lane_high_grant[lane] || lane_low_grant[lane];
-      lane_ride[lane]  = lane_high_grant[lane] && lane_shares[lane];
-    end
-    lane_grant[WalkLane] = walk_urgent || walk_low_grant;
-    lane_read_grant = lane_grant & ~lane_ride;
-  end
-
-  // Collect every read port taken, for the enables
-  always_comb begin
-    read_taken = '0;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      if (lane_read_grant[lane]) begin
-        read_taken |= lane_read_need[lane];
-      end
-    end
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      if (leader_grant_c0[p]) begin
-        read_taken |= need_c0[p];
-      end
-    end
-  end
-
-  assign lane_grant_o = lane_grant;
-  assign lane_ride_o  = lane_ride;
-
-  // Drive the meta read ports from their winners. A sharing lane reads on its
-  // lookup's port and adds nothing here.
+  // Reduce the half-bank writes of a copy to its one line
   always_comb begin
     for (int unsigned c = 0; c < NumReadCopies; c++) begin
+      hlv_meta_t   [NumHalfBanks-1:0][WaysPerHalf-1:0] meta_field;
+      hlv_meta_t   [ WaysPerHalf-1:0]                  meta_pair;
+      row_t        [NumHalfBanks-1:0]                  row_field;
+      logic        [NumHalfBanks-1:0]                  value_way_field;
+      hlv_values_t [NumHalfBanks-1:0]                  values_field;
+
+      copy_write[c] = '0;
       for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        meta_rd_en_o[c][hb]  = read_taken[c*NumHalfBanks+hb];
-        meta_rd_row_o[c][hb] = '0;
-        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-          if (lane_read_grant[lane] && lane_read_need[lane][c*NumHalfBanks+hb]) begin
-            meta_rd_row_o[c][hb] |= row_t'(lane_req_i[lane].row);
-          end
+        meta_field[hb] = table_write_i[c][hb].meta;
+        row_field[hb] = row_t'(table_write_i[c][hb].row);
+        value_way_field[hb] = table_write_i[c][hb].value_way;
+        values_field[hb] = table_write_i[c][hb].values;
+        if (|table_write_i[c][hb].meta_en) begin
+          copy_write[c].meta_en = 1'b1;
+          copy_write[c].meta_half_bank |= half_bank_t'(hb);
+          copy_write[c].meta_way |= table_write_i[c][hb].meta_en[1];
         end
-        for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-          if (leader_grant_c0[p] && need_c0[p][c*NumHalfBanks+hb]) begin
-            meta_rd_row_o[c][hb] |= row_c0[p];
-          end
+        if (table_write_i[c][hb].value_en) begin
+          copy_write[c].value_en = 1'b1;
+          copy_write[c].value_half_bank |= half_bank_t'(hb);
         end
       end
+      copy_write[c].meta_row = row_field[copy_write[c].meta_half_bank];
+      meta_pair = meta_field[copy_write[c].meta_half_bank];
+      copy_write[c].meta = meta_pair[copy_write[c].meta_way];
+      copy_write[c].value_row = row_field[copy_write[c].value_half_bank];
+      copy_write[c].value_way = value_way_field[copy_write[c].value_half_bank];
+      copy_values[c] = values_field[copy_write[c].value_half_bank];
     end
   end
 
-  // Pass the favourite on when it wins against a requesting other thread
-  logic [NumThreads-1:0] thread_grant;
-
-  assign thread_grant = lane_grant[NumThreads-1:0];
-
+  // Hold the writes for the lookups one stage behind. The values are needed
+  // only when a C1 write meets the value read of its row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      favourite_q <= 1'b0;
-    end else if (lane_req_i[0].valid && lane_req_i[1].valid &&
-                 thread_grant[favourite_q] && !thread_grant[!favourite_q]) begin
-      favourite_q <= !favourite_q;
-    end
-  end
-
-  // Remember where each lane issued, for its value read in S1
-  logic  [NumLanes-1:0]      lane_issued_q;
-  logic  [NumLanes-1:0]      lane_copy_q;
-  bank_t [NumLanes-1:0]      lane_bank_q;
-  logic  [NumLanes-1:0][1:0] lane_halves_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_issued_q <= '0;
-      lane_copy_q   <= '0;
-      lane_bank_q   <= '0;
-      lane_halves_q <= '0;
+      copy_write_q <= '0;
     end else begin
-      lane_issued_q <= lane_grant;
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        lane_copy_q[lane]   <= lane_req_i[lane].copy;
-        lane_bank_q[lane]   <= bank_t'(lane_req_i[lane].bank);
-        lane_halves_q[lane] <= lane_req_i[lane].halves;
+      copy_write_q <= copy_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumReadCopies; c++) begin
+      if (copy_write[c].value_en) begin
+        copy_values_q[c] <= copy_values[c];
       end
     end
   end
 
   // C0 to C1 registers
 
-  hlv_hb_write_t [NumLookupPorts-1:0][1:0] half_write_c0;
-
-  // Select the writes of the bank being read
-  always_comb begin
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      for (int unsigned half = 0; half < 2; half++) begin
-        half_write_c0[p][half] = table_write_i[{bank_c0[p], 1'(half)}];
-      end
-    end
-  end
-
-  stage_ctrl_t [NumLookupPorts-1:0]              ctrl_c1_q;
-  logic        [NumLookupPorts-1:0]              leader_c1_q;
-  c1_data_t    [NumLookupPorts-1:0]              data_c1_q;
-  logic        [NumLookupPorts-1:0][NumWays-1:0] meta_fwd_c1_q;
-  hlv_meta_t   [NumLookupPorts-1:0][NumWays-1:0] meta_fwd_data_c1_q;
+  stage_ctrl_t [NumLookupPorts-1:0] ctrl_c1_q;
+  logic        [NumLookupPorts-1:0] leader_c1_q;
+  c1_data_t    [NumLookupPorts-1:0] data_c1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_c1_q <= '0;
+      ctrl_c1_q   <= '0;
       leader_c1_q <= '0;
-      meta_fwd_c1_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLookupPorts; p++) begin
         ctrl_c1_q[p].valid <= live_c0[p];
@@ -460,12 +279,6 @@ module hlv_lookup
         ctrl_c1_q[p].granted <= group_grant_c0[p];
         ctrl_c1_q[p].reason <= reason_c0[p];
         leader_c1_q[p] <= leader_grant_c0[p];
-
-        // Register the table writes of C0 that hit the rows being read
-        for (int unsigned way = 0; way < NumWays; way++) begin
-          meta_fwd_c1_q[p][way] <= half_write_c0[p][way>>1].meta_en[way&1] &&
-              half_write_c0[p][way>>1].row == MaxRowBits'(row_c0[p]);
-        end
       end
     end
   end
@@ -475,73 +288,92 @@ module hlv_lookup
       data_c1_q[p].thread <= lookup_req_i[p].thread;
       data_c1_q[p].domain <= lookup_req_i[p].domain;
       data_c1_q[p].tag <= tag_c0[p];
-      data_c1_q[p].bank <= bank_c0[p];
-      data_c1_q[p].row <= row_c0[p];
+      data_c1_q[p].set <= set_c0[p];
       data_c1_q[p].halves <= halves_c0[p];
       data_c1_q[p].rob_id <= lookup_req_i[p].rob_id;
       data_c1_q[p].vpq_idx <= vpq_idx_i[p];
       data_c1_q[p].last_value <= mode_i.last_value;
       data_c1_q[p].profile <= mode_i.profile;
-      for (int unsigned way = 0; way < NumWays; way++) begin
-        meta_fwd_data_c1_q[p][way] <= half_write_c0[p][way>>1].meta[way&1];
-      end
     end
   end
 
   // C1: snapshot, match and value read
 
-  hlv_hb_write_t [NumLookupPorts-1:0][        1:0]                  half_write_c1;
-  hlv_meta_t     [NumLookupPorts-1:0][        1:0][WaysPerHalf-1:0] half_read_c1;
-  logic          [NumLookupPorts-1:0][ BankBits:0]                  hit_half_bank_c1;
-  hlv_meta_t     [NumLookupPorts-1:0][NumWays-1:0]                  snapshot_c1;
-  logic          [NumLookupPorts-1:0][NumWays-1:0]                  match_c1;
-  logic          [NumLookupPorts-1:0][NumWays-1:0]                  value_fwd_way_c1;
-  logic          [NumLookupPorts-1:0]                               hit_c1;
-  logic          [NumLookupPorts-1:0][WayBits-1:0]                  hit_way_c1;
-  hlv_meta_t     [NumLookupPorts-1:0]                               hit_meta_c1;
-  logic          [NumLookupPorts-1:0]                               kill_c1;
-  logic          [NumLookupPorts-1:0]                               value_fwd_c1;
-  hlv_values_t   [NumLookupPorts-1:0]                               value_fwd_data_c1;
+  // Fields of a meta word that every way needs for the match
+  typedef struct packed {
+    logic [DomainBits-1:0] domain;
+    logic [TagBits-1:0] tag;
+  } line_key_t;
+
+  bank_t       [NumLookupPorts-1:0]              bank_c1;
+  row_t        [NumLookupPorts-1:0]              row_c1;
+  copy_write_t [NumLookupPorts-1:0]              write_c0_c1;
+  copy_write_t [NumLookupPorts-1:0]              write_c1;
+  hlv_meta_t   [NumLookupPorts-1:0][NumWays-1:0] array_meta_c1;
+  logic        [NumLookupPorts-1:0][NumWays-1:0] fwd_c0_c1;
+  logic        [NumLookupPorts-1:0][NumWays-1:0] fwd_c1;
+  line_key_t   [NumLookupPorts-1:0][NumWays-1:0] key_c1;
+  logic        [NumLookupPorts-1:0][NumWays-1:0] match_c1;
+  logic        [NumLookupPorts-1:0]              hit_c1;
+  logic        [NumLookupPorts-1:0][WayBits-1:0] hit_way_c1;
+  half_bank_t  [NumLookupPorts-1:0]              hit_half_bank_c1;
+  hlv_meta_t   [NumLookupPorts-1:0]              hit_meta_c1;
+  logic        [NumLookupPorts-1:0]              value_fwd_c1;
+  logic        [NumLookupPorts-1:0]              kill_c1;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      hit_way_c1[p]  = '0;
-      hit_meta_c1[p] = '0;
-      for (int unsigned half = 0; half < 2; half++) begin
-        half_write_c1[p][half] = table_write_i[{data_c1_q[p].bank, 1'(half)}];
-        half_read_c1[p][half]  = meta_rd_data_i[data_c1_q[p].thread][{data_c1_q[p].bank, 1'(half)}];
-      end
+      bank_c1[p] = data_c1_q[p].set[BankBits-1:0];
+      row_c1[p] = data_c1_q[p].set[SetBits-1:BankBits];
+      flags_set_o[p] = MaxSetBits'(data_c1_q[p].set);
+      write_c0_c1[p] = copy_write_q[data_c1_q[p].thread];
+      write_c1[p] = copy_write[data_c1_q[p].thread];
+
+      hit_way_c1[p] = '0;
       for (int unsigned way = 0; way < NumWays; way++) begin
-        // Build the snapshot: array, then the C0 write, then the C1 write
-        snapshot_c1[p][way] = half_read_c1[p][way>>1][way&1];
-        if (meta_fwd_c1_q[p][way]) begin
-          snapshot_c1[p][way] = meta_fwd_data_c1_q[p][way];
+        // Find the own lane's writes of C0 and C1 to this way
+        array_meta_c1[p][way] = meta_rd_data_i[data_c1_q[p].thread][{
+          bank_c1[p], 1'(way>>1)
+        }][way&1];
+        fwd_c0_c1[p][way] = write_c0_c1[p].meta_en &&
+            write_c0_c1[p].meta_half_bank == {bank_c1[p], 1'(way >> 1)} &&
+            write_c0_c1[p].meta_way == 1'(way & 1) && write_c0_c1[p].meta_row == row_c1[p];
+        fwd_c1[p][way] = write_c1[p].meta_en &&
+            write_c1[p].meta_half_bank == {bank_c1[p], 1'(way >> 1)} &&
+            write_c1[p].meta_way == 1'(way & 1) && write_c1[p].meta_row == row_c1[p];
+
+        // Take domain and tag from the array, then the C0 write, then the C1 write
+        key_c1[p][way] = {array_meta_c1[p][way].domain, array_meta_c1[p][way].tag};
+        if (fwd_c0_c1[p][way]) begin
+          key_c1[p][way] = {write_c0_c1[p].meta.domain, write_c0_c1[p].meta.tag};
         end
-        if (half_write_c1[p][way>>1].meta_en[way&1] &&
-            half_write_c1[p][way>>1].row == MaxRowBits'(data_c1_q[p].row)) begin
-          snapshot_c1[p][way] = half_write_c1[p][way>>1].meta[way&1];
+        if (fwd_c1[p][way]) begin
+          key_c1[p][way] = {write_c1[p].meta.domain, write_c1[p].meta.tag};
         end
 
-        // Match thread, domain and tag in the ways read
-        match_c1[p][way] = data_c1_q[p].halves[way>>1] && snapshot_c1[p][way].valid &&
-            snapshot_c1[p][way].owner == data_c1_q[p].thread &&
-            snapshot_c1[p][way].domain == data_c1_q[p].domain &&
-            snapshot_c1[p][way].tag == data_c1_q[p].tag;
-
-        // Flag a C1 value write of the same row and way
-        value_fwd_way_c1[p][way] = half_write_c1[p][way>>1].value_en &&
-            half_write_c1[p][way>>1].row == MaxRowBits'(data_c1_q[p].row) &&
-            half_write_c1[p][way>>1].value_way == 1'(way & 1);
-
+        // Match the flops, then domain and tag, in the ways read
+        match_c1[p][way] = data_c1_q[p].halves[way>>1] && flags_i[p].valid[way] &&
+            flags_i[p].owner[way] == data_c1_q[p].thread &&
+            key_c1[p][way].domain == data_c1_q[p].domain && key_c1[p][way].tag == data_c1_q[p].tag;
         if (match_c1[p][way]) begin
           hit_way_c1[p] |= WayBits'(way);
-          hit_meta_c1[p] |= snapshot_c1[p][way];
         end
       end
       hit_c1[p] = ctrl_c1_q[p].granted && (|match_c1[p]);
-      value_fwd_c1[p] = |(match_c1[p] & value_fwd_way_c1[p]);
-      hit_half_bank_c1[p] = {data_c1_q[p].bank, hit_way_c1[p][1]};
-      value_fwd_data_c1[p] = half_write_c1[p][hit_way_c1[p][1]].values;
+      hit_half_bank_c1[p] = {bank_c1[p], hit_way_c1[p][1]};
+
+      // Build the snapshot of the hit way only
+      hit_meta_c1[p] = array_meta_c1[p][hit_way_c1[p]];
+      if (|(fwd_c0_c1[p] & match_c1[p])) begin
+        hit_meta_c1[p] = write_c0_c1[p].meta;
+      end
+      if (|(fwd_c1[p] & match_c1[p])) begin
+        hit_meta_c1[p] = write_c1[p].meta;
+      end
+
+      // Flag a C1 value write of the hit row
+      value_fwd_c1[p] = write_c1[p].value_en && write_c1[p].value_half_bank == hit_half_bank_c1[p] &&
+          write_c1[p].value_way == hit_way_c1[p][0] && write_c1[p].value_row == row_c1[p];
 
       // Kill on a flush of the lookup's thread
       kill_c1[p] = flush_req_i[data_c1_q[p].thread].valid &&
@@ -558,43 +390,42 @@ module hlv_lookup
   end
 
   // Drive the value read ports won in the previous cycle. A group reads on its
-  // leader's port only, and the read is not gated by a flush or by admission,
-  // because other members of the group may survive them.
-  logic [NumLanes-1:0][BankBits:0] lane_value_half_bank;
-
+  // leader's port only. The read is not gated by a flush, a suppression or the
+  // admission, because other members and a riding lane may still need it.
   always_comb begin
     value_rd_en_o  = '0;
     value_rd_row_o = '0;
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       if (leader_c1_q[p] && hit_c1[p]) begin
-        value_rd_en_o[data_c1_q[p].thread][hit_half_bank_c1[p]] = 1'b1;
-        value_rd_row_o[data_c1_q[p].thread][hit_half_bank_c1[p]] = {
-          data_c1_q[p].row, hit_way_c1[p][0]
-        };
+        value_rd_en_o[data_c1_q[p].thread][hit_half_bank_c1[p]]  = 1'b1;
+        value_rd_row_o[data_c1_q[p].thread][hit_half_bank_c1[p]] = {row_c1[p], hit_way_c1[p][0]};
       end
     end
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      lane_value_half_bank[lane] = {lane_bank_q[lane], lane_value_read_i[lane].half};
-      if (lane_issued_q[lane] && lane_value_read_i[lane].valid) begin
-        value_rd_en_o[lane_copy_q[lane]][lane_value_half_bank[lane]] = 1'b1;
-        value_rd_row_o[lane_copy_q[lane]][lane_value_half_bank[lane]] =
-            lane_value_read_i[lane].row[RowBits:0];
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      if (lane_value_read_i[lane].valid) begin
+        value_rd_en_o[lane][{lane_bank_q[lane], lane_value_read_i[lane].half}] = 1'b1;
+        value_rd_row_o[lane][{
+          lane_bank_q[lane], lane_value_read_i[lane].half
+        }] = lane_value_read_i[lane].row[RowBits:0];
       end
     end
   end
 
   // C1 to C2 registers
 
-  stage_ctrl_t [NumLookupPorts-1:0] ctrl_c2_q;
-  logic        [NumLookupPorts-1:0] hit_c2_q;
-  logic        [NumLookupPorts-1:0] value_fwd_c2_q;
-  c2_data_t    [NumLookupPorts-1:0] data_c2_q;
+  stage_ctrl_t [NumLookupPorts-1:0]                                      ctrl_c2_q;
+  logic        [NumLookupPorts-1:0]                                      hit_c2_q;
+  logic        [NumLookupPorts-1:0][NumReadCopies-1:0][NumHalfBanks-1:0] read_select_c2_q;
+  logic        [NumLookupPorts-1:0][NumReadCopies-1:0]                   fwd_select_c2_q;
+  c2_data_t    [NumLookupPorts-1:0]                                      data_c2_q;
 
+  // Select the value source of each hit in C1, so that C2 only merges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_c2_q <= '0;
       hit_c2_q <= '0;
-      value_fwd_c2_q <= '0;
+      read_select_c2_q <= '0;
+      fwd_select_c2_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLookupPorts; p++) begin
         ctrl_c2_q[p].valid <= ctrl_c1_q[p].valid && !kill_c1[p];
@@ -602,7 +433,13 @@ module hlv_lookup
         ctrl_c2_q[p].granted <= ctrl_c1_q[p].granted;
         ctrl_c2_q[p].reason <= ctrl_c1_q[p].reason;
         hit_c2_q[p] <= hit_c1[p];
-        value_fwd_c2_q[p] <= value_fwd_c1[p];
+        read_select_c2_q[p] <= '0;
+        fwd_select_c2_q[p] <= '0;
+        if (hit_c1[p] && value_fwd_c1[p]) begin
+          fwd_select_c2_q[p][data_c1_q[p].thread] <= 1'b1;
+        end else if (hit_c1[p]) begin
+          read_select_c2_q[p][data_c1_q[p].thread][hit_half_bank_c1[p]] <= 1'b1;
+        end
       end
     end
   end
@@ -610,12 +447,10 @@ module hlv_lookup
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       data_c2_q[p].thread <= data_c1_q[p].thread;
-      data_c2_q[p].half_bank <= hit_half_bank_c1[p];
       data_c2_q[p].rob_id <= data_c1_q[p].rob_id;
       data_c2_q[p].vpq_idx <= data_c1_q[p].vpq_idx;
       data_c2_q[p].way <= hit_way_c1[p];
       data_c2_q[p].gen <= hit_meta_c1[p].gen;
-      data_c2_q[p].values <= value_fwd_data_c1[p];
     end
   end
 
@@ -629,11 +464,18 @@ module hlv_lookup
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      // Take the C1 write over a colliding value read
-      if (value_fwd_c2_q[p]) begin
-        conf_values_o[p] = data_c2_q[p].values;
-      end else begin
-        conf_values_o[p] = value_rd_data_i[data_c2_q[p].thread][data_c2_q[p].half_bank];
+      // Merge the hit row from its read port, or the own lane's C1 write that
+      // met the read
+      conf_values_o[p] = '0;
+      for (int unsigned c = 0; c < NumReadCopies; c++) begin
+        for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+          if (read_select_c2_q[p][c][hb]) begin
+            conf_values_o[p] |= value_rd_data_i[c][hb];
+          end
+        end
+        if (fwd_select_c2_q[p][c]) begin
+          conf_values_o[p] |= copy_values_q[c];
+        end
       end
 
       kill_c2[p] = flush_req_i[data_c2_q[p].thread].valid &&
@@ -647,7 +489,7 @@ module hlv_lookup
       vpq_result_o[p].result.way = data_c2_q[p].way;
       vpq_result_o[p].result.gen = data_c2_q[p].gen;
       vpq_result_o[p].result.predicted = predicted_c2[p];
-      vpq_result_o[p].result.value = predicted_c2[p] ? conf_value_i[p] : '0;
+      vpq_result_o[p].result.value = conf_value_i[p];
 
       // Build the response
       rsp_c2[p] = '0;
@@ -667,7 +509,7 @@ module hlv_lookup
       rsp_c2[p].vpq_valid = ctrl_c2_q[p].admitted;
       rsp_c2[p].vpq_idx = ctrl_c2_q[p].admitted ? data_c2_q[p].vpq_idx : '0;
       rsp_c2[p].rob_id = data_c2_q[p].rob_id;
-      rsp_c2[p].value = predicted_c2[p] ? conf_value_i[p] : '0;
+      rsp_c2[p].value = conf_value_i[p];
       if (!rsp_c2[p].valid) begin
         rsp_c2[p] = '0;
       end
@@ -706,10 +548,6 @@ module hlv_lookup
   logic [NumLookupPorts-1:0][2:0][RobIdBits-1:0] expect_rob_id_q;
   logic [NumLookupPorts-1:0][1:0] expect_entry_q;
   logic [NumLookupPorts-1:0][1:0][VpqIdxBits-1:0] expect_idx_q;
-  logic [NumLookupPorts-1:0] hit_line_valid_c2_q;
-  logic [NumLookupPorts-1:0] hit_line_owner_c2_q;
-  logic [NumLookupPorts-1:0][DomainBits-1:0] hit_line_domain_c2_q;
-  logic [NumLookupPorts-1:0][DomainBits-1:0] domain_c2_q;
 
   function automatic logic squashed_by_flush(logic thread, logic [RobIdBits-1:0] rob_id);
     return flush_req_i[thread].valid && hlv_rob_squashed(rob_id, flush_req_i[thread].rob_id);
@@ -744,143 +582,84 @@ module hlv_lookup
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Context of the hit line: its flops, and domain and tag from the snapshot
+  logic [NumLookupPorts-1:0] hit_flag_valid_c1;
+  logic [NumLookupPorts-1:0] hit_flag_owner_c1;
+  logic [NumLookupPorts-1:0] hit_flag_valid_c2_q;
+  logic [NumLookupPorts-1:0] hit_flag_owner_c2_q;
+  logic [NumLookupPorts-1:0][DomainBits-1:0] hit_domain_c2_q;
+  logic [NumLookupPorts-1:0][TagBits-1:0] hit_tag_c2_q;
+  logic [NumLookupPorts-1:0][DomainBits-1:0] domain_c2_q;
+  logic [NumLookupPorts-1:0][TagBits-1:0] tag_c2_q;
+
+  always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      hit_line_valid_c2_q[p] <= hit_meta_c1[p].valid;
-      hit_line_owner_c2_q[p] <= hit_meta_c1[p].owner;
-      hit_line_domain_c2_q[p] <= hit_meta_c1[p].domain;
-      domain_c2_q[p] <= data_c1_q[p].domain;
+      hit_flag_valid_c1[p] = flags_i[p].valid[hit_way_c1[p]];
+      hit_flag_owner_c1[p] = flags_i[p].owner[hit_way_c1[p]];
     end
   end
 
-  // Count the requesters of every read port, write slot and value port
-  logic read_port_twice;
-  logic write_slot_twice;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
+      hit_flag_valid_c2_q[p] <= hit_flag_valid_c1[p];
+      hit_flag_owner_c2_q[p] <= hit_flag_owner_c1[p];
+      hit_domain_c2_q[p] <= hit_meta_c1[p].domain;
+      hit_tag_c2_q[p] <= hit_meta_c1[p].tag;
+      domain_c2_q[p] <= data_c1_q[p].domain;
+      tag_c2_q[p] <= data_c1_q[p].tag;
+    end
+  end
+
+  // Count the requesters of every value port, and the lines each copy takes
   logic value_port_twice;
-  read_mask_t read_claimed;
-  write_mask_t write_claimed;
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_claimed;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_written;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] values_written;
 
   always_comb begin
-    read_port_twice = 1'b0;
-    write_slot_twice = 1'b0;
     value_port_twice = 1'b0;
-    read_claimed = '0;
-    write_claimed = '0;
     value_claimed = '0;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      if (lane_grant[lane] && !lane_ride[lane]) begin
-        read_port_twice |= |(read_claimed & lane_read_need[lane]);
-        read_claimed |= lane_read_need[lane];
-      end
-      if (lane_grant[lane]) begin
-        write_slot_twice |= |(write_claimed & lane_write_need[lane]);
-        write_claimed |= lane_write_need[lane];
-      end
-    end
-    for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      if (leader_grant_c0[p]) begin
-        read_port_twice |= |(read_claimed & need_c0[p]);
-        read_claimed |= need_c0[p];
-      end
-    end
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       if (leader_c1_q[p] && hit_c1[p]) begin
         value_port_twice |= value_claimed[data_c1_q[p].thread][hit_half_bank_c1[p]];
         value_claimed[data_c1_q[p].thread][hit_half_bank_c1[p]] = 1'b1;
       end
     end
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      if (lane_issued_q[lane] && lane_value_read_i[lane].valid) begin
-        value_port_twice |= value_claimed[lane_copy_q[lane]][lane_value_half_bank[lane]];
-        value_claimed[lane_copy_q[lane]][lane_value_half_bank[lane]] = 1'b1;
+    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
+      if (lane_value_read_i[lane].valid) begin
+        value_port_twice |= value_claimed[lane][{lane_bank_q[lane], lane_value_read_i[lane].half}];
+        value_claimed[lane][{lane_bank_q[lane], lane_value_read_i[lane].half}] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < NumReadCopies; c++) begin
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        meta_written[c][hb]   = table_write_i[c][hb].meta_en;
+        values_written[c][hb] = table_write_i[c][hb].value_en;
       end
     end
   end
-
-  a_read_port_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_port_twice);
-
-  a_write_slot_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_slot_twice);
 
   a_value_port_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !value_port_twice);
 
-  a_read_enable_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_mask_t'(meta_rd_en_o) == read_claimed);
+  a_walk_no_value_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_value_read_i[WalkLane].valid);
 
-  // Recheck every shared read against the final lookup grants
-  logic [NumThreads-1:0] ride_on_winner;
-  logic [  NumLanes-1:0] lane_ride_q;
+  for (genvar c = 0; c < NumReadCopies; c++) begin : g_copy_assert
+    // The reduction of a copy's writes holds only for one line per cycle
+    a_copy_one_meta_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(meta_written[c]));
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumThreads; lane++) begin
-      ride_on_winner[lane] = 1'b0;
-      for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-        if (leader_grant_c0[p] && lookup_req_i[p].thread == 1'(lane) &&
-            (lane_read_need[lane] & ~need_c0[p]) == '0 &&
-            row_c0[p] == row_t'(lane_req_i[lane].row) &&
-            tag_c0[p] == lane_req_i[lane].tag &&
-            lookup_req_i[p].domain == lane_req_i[lane].domain) begin
-          ride_on_winner[lane] = 1'b1;
-        end
-      end
-    end
+    a_copy_one_value_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(values_written[c]));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_ride_q <= '0;
-    end else begin
-      lane_ride_q <= lane_ride_o;
-    end
-  end
-
-  // The flat leader choice holds only while overlapping requests need the
-  // same ports
-  for (genvar p = 0; p < NumLookupPorts; p++) begin : g_overlap_assert
-    for (genvar q = 0; q < p; q++) begin : g_lower
-      a_overlap_same_need :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          overlap[q][p] |-> need_c0[q] == need_c0[p]);
-    end
-  end
-
-  a_walk_never_rides :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_ride_o[WalkLane]);
-
-  for (genvar lane = 0; lane < NumThreads; lane++) begin : g_thread_lane_assert
-    // The shared-read compare assumes that lane T reads copy T
-    a_thread_lane_own_copy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_req_i[lane].valid |-> lane_req_i[lane].copy == 1'(lane));
-
-    a_ride_on_winning_lookup :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_ride_o[lane] |-> ride_on_winner[lane]);
-  end
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_assert
-    a_lane_grant_requested :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_grant_o[lane] |-> lane_req_i[lane].valid);
-
-    a_ride_granted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_ride_o[lane] |-> lane_grant_o[lane] && lane_req_i[lane].read);
-
-    // A sharing lane takes its values from its lookup's read in S1
-    a_ride_no_value_read :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_value_read_i[lane].valid |-> !lane_ride_q[lane]);
-
-    // A lane reads values only in S1, on a half it was granted in S0
+  for (genvar lane = 0; lane < NumThreads; lane++) begin : g_lane_assert
+    // A lane reads values only in S1, after taking the port in S0. A riding
+    // lane takes its values from its lookup's read.
     a_lane_value_read_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_value_read_i[lane].valid |->
-        lane_issued_q[lane] && lane_halves_q[lane][lane_value_read_i[lane].half]);
+        lane_value_read_i[lane].valid |-> lane_port_q[lane]);
   end
 
   for (genvar p = 0; p < NumLookupPorts; p++) begin : g_port_assert
@@ -889,24 +668,37 @@ module hlv_lookup
         vpq_grant_i[p] |-> vpq_alloc_o[p].valid);
 
     a_one_hit_way :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ctrl_c1_q[p].valid && ctrl_c1_q[p].granted |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_c1_q[p].granted |-> $onehot0(
         match_c1[p]
     ));
 
-    // Isolation: a prediction only comes from a line of the requester's
-    // thread and domain
-    a_predict_own_context :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vpq_result_o[p].valid && vpq_result_o[p].result.predicted |->
-        hit_line_valid_c2_q[p] && hit_line_owner_c2_q[p] == data_c2_q[p].thread &&
-        hit_line_domain_c2_q[p] == domain_c2_q[p]);
+    // Isolation: a lookup matches only lines that the flops give to its thread
+    for (genvar way = 0; way < NumWays; way++) begin : g_way
+      a_match_own_flops :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          match_c1[p][way] |->
+          flags_i[p].valid[way] && flags_i[p].owner[way] == data_c1_q[p].thread);
+    end
 
     a_conf_req_own_context :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         conf_req_o[p].valid |->
-        hit_meta_c1[p].valid && hit_meta_c1[p].owner == data_c1_q[p].thread &&
-        hit_meta_c1[p].domain == data_c1_q[p].domain);
+        hit_flag_valid_c1[p] && hit_flag_owner_c1[p] == data_c1_q[p].thread &&
+        hit_meta_c1[p].domain == data_c1_q[p].domain && hit_meta_c1[p].tag == data_c1_q[p].tag);
+
+    // Isolation: a prediction only comes from a valid line of the requester's
+    // thread, domain and tag
+    a_predict_own_context :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vpq_result_o[p].valid && vpq_result_o[p].result.predicted |->
+        hit_flag_valid_c2_q[p] && hit_flag_owner_c2_q[p] == data_c2_q[p].thread &&
+        hit_domain_c2_q[p] == domain_c2_q[p] && hit_tag_c2_q[p] == tag_c2_q[p]);
+
+    // A group that wins its ports reads its hit row whatever its own fate
+    a_hit_row_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        leader_c1_q[p] && hit_c1[p] |->
+        value_rd_en_o[data_c1_q[p].thread][hit_half_bank_c1[p]]);
 
     a_response_after_three :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -920,6 +712,12 @@ module hlv_lookup
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         vpq_result_o[p].valid |->
         expect_entry_q[p][1] && vpq_result_o[p].idx == expect_idx_q[p][1]);
+
+    // The confidence unit gives a value only with a prediction, so the value
+    // needs no gate here
+    a_value_only_predicted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !predicted_c2[p] |-> conf_value_i[p] == '0);
 
     a_prediction_reason :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,6 @@ package hlv_pkg;
   localparam int unsigned CounterRowWidth = CountersPerRow * CounterBits;
   localparam int unsigned PcBits = 64;
   localparam int unsigned ValueBits = 64;
-  localparam int unsigned MetaBits = 64;
 
   // Port counts
   localparam int unsigned NumLookupPorts = 3;
@@ -208,6 +207,7 @@ package hlv_pkg;
     logic [NumWays-1:0] valid;
     logic [NumWays-1:0] owner;
   } hlv_line_flags_t;
+
   typedef logic [CounterRowWidth-1:0] hlv_counter_row_t;
 
   // Mode fields distributed by hlv_ctx
@@ -395,7 +395,7 @@ package hlv_pkg;
   typedef struct packed {
     logic [1:0] queue_full;
     logic stale;
-    logic suppressed;
+    logic [1:0] suppressed;
     logic allocation;
     logic refusal;
     logic written;

@@ -14,7 +14,7 @@ module hlv_table
     input logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en_i,
     input logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_i,
     output hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_o,
-    input hlv_hb_write_t [NumHalfBanks-1:0] table_write_i,
+    input hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_i,
     input logic [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0] counter_rd_en_i,
     input  logic   [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0][CounterRowBits-1:0] counter_rd_row_i,
     output hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumCounterCopies-1:0] counter_rd_data_o,
@@ -25,6 +25,7 @@ module hlv_table
 );
 
   localparam int unsigned MetaRows = 64;
+  localparam int unsigned MetaBits = $bits(hlv_meta_t);
   localparam int unsigned ValueRows = 64;
   localparam int unsigned MetaAddrBits = $clog2(MetaRows);
   localparam int unsigned ValueAddrBits = $clog2(ValueRows);
@@ -35,40 +36,44 @@ module hlv_table
   end
 
   logic                                                                       meta_init_write;
-  logic             [NumHalfBanks-1:0][  WaysPerHalf-1:0]                     meta_wr_en;
-  logic             [NumHalfBanks-1:0][ MetaAddrBits-1:0]                     meta_wr_addr;
-  hlv_meta_t        [NumHalfBanks-1:0][  WaysPerHalf-1:0]                     meta_wr_data;
-  logic             [NumHalfBanks-1:0]                                        value_wr_en;
-  logic             [NumHalfBanks-1:0][ValueAddrBits-1:0]                     value_wr_addr;
-  logic             [  NumThreads-1:0][     NumSlots-1:0]                     counter_wr_en;
-  logic             [  NumThreads-1:0][     NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
-  hlv_counter_row_t [  NumThreads-1:0][     NumSlots-1:0]                     counter_wr_data;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][  MetaAddrBits-1:0] meta_wr_addr;
+  hlv_meta_t        [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_data;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0]                     value_wr_en;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][ ValueAddrBits-1:0] value_wr_addr;
+  logic             [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_en;
+  logic             [   NumThreads-1:0][    NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
+  hlv_counter_row_t [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_data;
 
   // Skip sweep rows beyond the meta depth
   assign meta_init_write = init_meta_i && ((init_row_i >> RowBits) == '0);
 
-  // Select meta writes, the sweep taking precedence
+  // Select meta writes of each copy, the sweep clearing both copies first
   always_comb begin
-    for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-      if (init_meta_i) begin
-        meta_wr_en[hb]   = {WaysPerHalf{meta_init_write}};
-        meta_wr_addr[hb] = MetaAddrBits'(init_row_i);
-        meta_wr_data[hb] = '0;
-      end else begin
-        meta_wr_en[hb]   = table_write_i[hb].meta_en;
-        meta_wr_addr[hb] = MetaAddrBits'(table_write_i[hb].row[RowBits-1:0]);
-        meta_wr_data[hb] = table_write_i[hb].meta;
+    for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        if (init_meta_i) begin
+          meta_wr_en[copy][hb]   = {WaysPerHalf{meta_init_write}};
+          meta_wr_addr[copy][hb] = MetaAddrBits'(init_row_i);
+          meta_wr_data[copy][hb] = '0;
+        end else begin
+          meta_wr_en[copy][hb]   = table_write_i[copy][hb].meta_en;
+          meta_wr_addr[copy][hb] = MetaAddrBits'(table_write_i[copy][hb].row[RowBits-1:0]);
+          meta_wr_data[copy][hb] = table_write_i[copy][hb].meta;
+        end
       end
     end
   end
 
   // Address the value row by set and way in half
   always_comb begin
-    for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-      value_wr_en[hb] = table_write_i[hb].value_en;
-      value_wr_addr[hb] = ValueAddrBits'({
-        table_write_i[hb].row[RowBits-1:0], table_write_i[hb].value_way
-      });
+    for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        value_wr_en[copy][hb] = table_write_i[copy][hb].value_en;
+        value_wr_addr[copy][hb] = ValueAddrBits'({
+          table_write_i[copy][hb].row[RowBits-1:0], table_write_i[copy][hb].value_way
+        });
+      end
     end
   end
 
@@ -101,9 +106,9 @@ module hlv_table
             .rd_en_i  (meta_rd_en_i[copy][hb]),
             .rd_addr_i(MetaAddrBits'(meta_rd_row_i[copy][hb])),
             .rd_data_o(meta_rd_data_o[copy][hb][way]),
-            .wr_en_i  (meta_wr_en[hb][way]),
-            .wr_addr_i(meta_wr_addr[hb]),
-            .wr_data_i(meta_wr_data[hb][way]),
+            .wr_en_i  (meta_wr_en[copy][hb][way]),
+            .wr_addr_i(meta_wr_addr[copy][hb]),
+            .wr_data_i(meta_wr_data[copy][hb][way]),
             .wr_mask_i({MetaBits{1'b1}})
         );
       end
@@ -122,9 +127,9 @@ module hlv_table
             .rd_en_i  (value_rd_en_i[copy][hb]),
             .rd_addr_i(ValueAddrBits'(value_rd_row_i[copy][hb])),
             .rd_data_o(value_rd_data_o[copy][hb][slot]),
-            .wr_en_i  (value_wr_en[hb]),
-            .wr_addr_i(value_wr_addr[hb]),
-            .wr_data_i(table_write_i[hb].values[slot]),
+            .wr_en_i  (value_wr_en[copy][hb]),
+            .wr_addr_i(value_wr_addr[copy][hb]),
+            .wr_data_i(table_write_i[copy][hb].values[slot]),
             .wr_mask_i({ValueBits{1'b1}})
         );
       end
@@ -154,11 +159,13 @@ module hlv_table
 
   // Assertions
 `ifndef SYNTHESIS
-  for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_assert_half_bank
-    // Rows of a smaller configuration leave the upper row bits zero
-    assert property (@(posedge clk_i)
-        (|table_write_i[hb].meta_en || table_write_i[hb].value_en) |->
-        32'(table_write_i[hb].row) < 2 ** RowBits);
+  for (genvar copy = 0; copy < NumReadCopies; copy++) begin : g_assert_copy
+    for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_assert_half_bank
+      // Rows of a smaller configuration leave the upper row bits zero
+      assert property (@(posedge clk_i)
+          (|table_write_i[copy][hb].meta_en || table_write_i[copy][hb].value_en) |->
+          32'(table_write_i[copy][hb].row) < 2 ** RowBits);
+    end
   end
 `endif
 

@@ -71,6 +71,7 @@ module hlv_top
   logic init_meta;
   logic init_counter;
   logic [CounterRowBits-1:0] init_row;
+  logic partition_clear;
   hlv_walk_req_t walk_req;
   logic walk_issue;
   logic walk_busy;
@@ -103,8 +104,15 @@ module hlv_top
   logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row;
   hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data;
 
-  // Table writes
-  hlv_hb_write_t [NumHalfBanks-1:0] table_write;
+  // Table writes, copy T from lane T only
+  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
+
+  // Line flops
+  logic [NumLookupPorts-1:0][MaxSetBits-1:0] lookup_flags_set;
+  hlv_line_flags_t [NumLookupPorts-1:0] lookup_flags;
+  logic [NumLanes-1:0][MaxSetBits-1:0] lane_flags_set;
+  hlv_line_flags_t [NumLanes-1:0] lane_flags;
+  hlv_line_change_t [NumLanes-1:0] line_change;
 
   // Counter arrays
   logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] lookup_counter_rd_en;
@@ -129,8 +137,6 @@ module hlv_top
   hlv_victim_req_t [NumThreads-1:0] victim_req;
   hlv_victim_rsp_t [NumThreads-1:0] victim_rsp;
   hlv_nru_touch_t [NumThreads-1:0] nru_touch;
-  logic [NumThreads-1:0] occupancy_add;
-  logic [NumThreads-1:0][2:0] occupancy_sub;
   logic [NumThreads-1:0][OccupancyBits-1:0] occupancy;
 
   // Events
@@ -158,33 +164,34 @@ module hlv_top
   hlv_ctx #(
       .Cfg(Cfg)
   ) u_ctx (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .ready_o         (ready_o),
-      .mode_o          (mode),
-      .init_busy_o     (init_busy),
-      .suppress_o      (suppress),
-      .init_meta_o     (init_meta),
-      .init_counter_o  (init_counter),
-      .init_row_o      (init_row),
-      .walk_req_o      (walk_req),
-      .walk_issue_i    (walk_issue),
-      .walk_busy_i     (walk_busy),
-      .lookup_event_i  (lookup_event),
-      .commit_event_i  (commit_event),
-      .wb_error_event_i(wb_error_event),
-      .train_event_i   (train_event),
-      .occupancy_i     (occupancy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .ready_o          (ready_o),
+      .mode_o           (mode),
+      .init_busy_o      (init_busy),
+      .suppress_o       (suppress),
+      .partition_clear_o(partition_clear),
+      .init_meta_o      (init_meta),
+      .init_counter_o   (init_counter),
+      .init_row_o       (init_row),
+      .walk_req_o       (walk_req),
+      .walk_issue_i     (walk_issue),
+      .walk_busy_i      (walk_busy),
+      .lookup_event_i   (lookup_event),
+      .commit_event_i   (commit_event),
+      .wb_error_event_i (wb_error_event),
+      .train_event_i    (train_event),
+      .occupancy_i      (occupancy)
   );
 
   hlv_lookup #(
@@ -216,6 +223,8 @@ module hlv_top
       .value_rd_row_o   (value_rd_row),
       .value_rd_data_i  (value_rd_data),
       .table_write_i    (table_write),
+      .flags_set_o      (lookup_flags_set),
+      .flags_i          (lookup_flags),
       .conf_req_o       (conf_req),
       .conf_values_o    (conf_values),
       .conf_predict_i   (conf_predict),
@@ -295,11 +304,12 @@ module hlv_top
       .counter_rd_row_o (train_counter_rd_row),
       .counter_rd_data_i(train_counter_rd_data),
       .counter_write_o  (counter_write),
+      .lane_flags_set_o (lane_flags_set),
+      .lane_flags_i     (lane_flags),
+      .line_change_o    (line_change),
       .victim_req_o     (victim_req),
       .victim_rsp_i     (victim_rsp),
       .nru_touch_o      (nru_touch),
-      .occupancy_add_o  (occupancy_add),
-      .occupancy_sub_o  (occupancy_sub),
       .walk_req_i       (walk_req),
       .walk_issue_o     (walk_issue),
       .walk_busy_o      (walk_busy),
@@ -309,14 +319,18 @@ module hlv_top
   hlv_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .victim_req_i   (victim_req),
-      .victim_rsp_o   (victim_rsp),
-      .nru_touch_i    (nru_touch),
-      .occupancy_add_i(occupancy_add),
-      .occupancy_sub_i(occupancy_sub),
-      .occupancy_o    (occupancy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_flags_set_i(lookup_flags_set),
+      .lookup_flags_o    (lookup_flags),
+      .lane_flags_set_i  (lane_flags_set),
+      .lane_flags_o      (lane_flags),
+      .line_change_i     (line_change),
+      .partition_clear_i (partition_clear),
+      .victim_req_i      (victim_req),
+      .victim_rsp_o      (victim_rsp),
+      .nru_touch_i       (nru_touch),
+      .occupancy_o       (occupancy)
   );
 
   hlv_table #(
@@ -351,28 +365,38 @@ module hlv_top
   // No transfer is taken while not ready
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> !pready_o);
 
-  // Shadow the valid bit and owner of every line from the table writes
-  localparam int unsigned Rows = 1 << RowBits;
+  // Shadow the valid and owner flops of every line from the flop changes
+  localparam int unsigned NumSets = 1 << Cfg.SetBits;
 
-  logic [NumHalfBanks-1:0][Rows-1:0][WaysPerHalf-1:0] shadow_valid_q;
-  logic [NumHalfBanks-1:0][Rows-1:0][WaysPerHalf-1:0] shadow_owner_q;
-  logic [  NumThreads-1:0][OccupancyBits-1:0]         shadow_count;
+  logic [NumSets-1:0][NumWays-1:0] shadow_valid_q;
+  logic [NumSets-1:0][NumWays-1:0] shadow_owner_q;
+  logic [NumThreads-1:0][OccupancyBits-1:0] shadow_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_valid_q <= '0;
       shadow_owner_q <= '0;
     end else begin
-      for (int hb = 0; hb < NumHalfBanks; hb++) begin
-        for (int way = 0; way < WaysPerHalf; way++) begin
-          if (init_meta) begin
-            shadow_valid_q[hb][init_row[RowBits-1:0]][way] <= 1'b0;
-          end else if (table_write[hb].meta_en[way]) begin
-            shadow_valid_q[hb][table_write[hb].row[RowBits-1:0]][way] <=
-                table_write[hb].meta[way].valid;
-            shadow_owner_q[hb][table_write[hb].row[RowBits-1:0]][way] <=
-                table_write[hb].meta[way].owner;
+      // Walk clears, lane allocations over them, then the partition clear
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          automatic logic valid = shadow_valid_q[set][way];
+          automatic logic owner = shadow_owner_q[set][way];
+          if ((32'(line_change[WalkLane].set) == set) && line_change[WalkLane].clear[way]) begin
+            valid = 1'b0;
           end
+          for (int thread = 0; thread < NumThreads; thread++) begin
+            if (line_change[thread].allocate && (32'(line_change[thread].set) == set) &&
+                (32'(line_change[thread].way) == way)) begin
+              valid = 1'b1;
+              owner = 1'(thread);
+            end
+          end
+          if (partition_clear && (owner != 1'(way / WaysPerHalf))) begin
+            valid = 1'b0;
+          end
+          shadow_valid_q[set][way] <= valid;
+          shadow_owner_q[set][way] <= owner;
         end
       end
     end
@@ -381,12 +405,10 @@ module hlv_top
   // Count the valid lines of each owner
   always_comb begin
     shadow_count = '0;
-    for (int hb = 0; hb < NumHalfBanks; hb++) begin
-      for (int row = 0; row < Rows; row++) begin
-        for (int way = 0; way < WaysPerHalf; way++) begin
-          if (shadow_valid_q[hb][row][way]) begin
-            shadow_count[shadow_owner_q[hb][row][way]] += OccupancyBits'(1);
-          end
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        if (shadow_valid_q[set][way]) begin
+          shadow_count[shadow_owner_q[set][way]] += OccupancyBits'(1);
         end
       end
     end

@@ -25,16 +25,17 @@ module hlv_train
     output hlv_lane_value_read_t [NumLanes-1:0] lane_value_read_o,
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
-    output hlv_hb_write_t [NumHalfBanks-1:0] table_write_o,
+    output hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_o,
     output logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en_o,
     output logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row_o,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data_i,
     output hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write_o,
+    output logic [NumLanes-1:0][MaxSetBits-1:0] lane_flags_set_o,
+    input hlv_line_flags_t [NumLanes-1:0] lane_flags_i,
+    output hlv_line_change_t [NumLanes-1:0] line_change_o,
     output hlv_victim_req_t [NumThreads-1:0] victim_req_o,
     input hlv_victim_rsp_t [NumThreads-1:0] victim_rsp_i,
     output hlv_nru_touch_t [NumThreads-1:0] nru_touch_o,
-    output logic [NumThreads-1:0] occupancy_add_o,
-    output logic [NumThreads-1:0][2:0] occupancy_sub_o,
     input hlv_walk_req_t walk_req_i,
     output logic walk_issue_o,
     output logic walk_busy_o,
@@ -47,33 +48,29 @@ module hlv_train
   localparam logic [WalkWaitBits-1:0] WalkWait = WalkWaitBits'(Cfg.WalkWait);
 
   // Queue heads
-  logic                   [  NumThreads-1:0]                 queue_request;
-  logic                   [  NumThreads-1:0]                 queue_urgent;
-  hlv_train_entry_t       [  NumThreads-1:0]                 queue_head;
-  logic                   [  NumThreads-1:0]                 drop_suppressed;
-  logic                   [  NumThreads-1:0][           1:0] drop_full;
-  hlv_train_op_t          [  NumThreads-1:0]                 lane_op;
-  logic                   [  NumThreads-1:0]                 lane_follow;
-  logic                   [    NumLanes-1:0]                 issue;
+  logic                   [  NumThreads-1:0]      queue_request;
+  logic                   [  NumThreads-1:0]      queue_urgent;
+  hlv_train_entry_t       [  NumThreads-1:0]      queue_head;
+  logic                   [  NumThreads-1:0]      drop_suppressed;
+  logic                   [  NumThreads-1:0][1:0] drop_full;
+  hlv_train_op_t          [  NumThreads-1:0]      lane_op;
+  logic                   [  NumThreads-1:0]      lane_follow;
+  logic                   [    NumLanes-1:0]      issue;
 
-  // Forwarding between the lanes
-  hlv_train_pending_t     [    NumLanes-1:0]                 pending;
-  hlv_train_meta_write_t  [    NumLanes-1:0]                 landing_meta;
-  hlv_train_meta_write_t  [    NumLanes-1:0]                 landed_meta;
-  hlv_train_value_write_t [    NumLanes-1:0]                 landing_value;
-  hlv_train_value_write_t [    NumLanes-1:0]                 landed_value;
+  // Decisions seen by every lane, and the writes of each thread lane
+  hlv_train_pending_t     [    NumLanes-1:0]      pending;
+  hlv_train_meta_write_t  [  NumThreads-1:0]      landing_meta;
+  hlv_train_meta_write_t  [  NumThreads-1:0]      landed_meta;
+  hlv_train_value_write_t [  NumThreads-1:0]      landing_value;
 
   // Lane results
-  logic                   [  NumThreads-1:0]                 lane_add;
-  logic                   [  NumThreads-1:0][NumThreads-1:0] lane_sub;
-  logic                   [  NumThreads-1:0][           2:0] walk_sub;
-  logic                   [  NumThreads-1:0]                 lane_stale;
-  logic                   [  NumThreads-1:0]                 lane_refusal;
-  logic                   [  NumThreads-1:0]                 lane_cancel;
-  logic                   [  NumThreads-1:0]                 lane_allocation;
-  logic                   [  NumThreads-1:0]                 lane_written;
-  logic                                                      walk_lane_busy;
-  logic                   [WalkWaitBits-1:0]                 walk_wait_q;
+  logic                   [  NumThreads-1:0]      lane_stale;
+  logic                   [  NumThreads-1:0]      lane_refusal;
+  logic                   [  NumThreads-1:0]      lane_cancel;
+  logic                   [  NumThreads-1:0]      lane_allocation;
+  logic                   [  NumThreads-1:0]      lane_written;
+  logic                                           walk_lane_busy;
+  logic                   [WalkWaitBits-1:0]      walk_wait_q;
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
     hlv_train_queue #(
@@ -85,7 +82,6 @@ module hlv_train
         .push_i           (push_i),
         .suppress_i       (suppress_i),
         .init_busy_i      (init_busy_i),
-        .hold_drop_i      (lane_cancel[thread]),
         .issue_i          (issue[thread]),
         .request_o        (queue_request[thread]),
         .urgent_o         (queue_urgent[thread]),
@@ -133,16 +129,14 @@ module hlv_train
         .suppress_i       (suppress_i),
         .meta_rd_data_i   (meta_rd_data_i[thread]),
         .value_rd_data_i  (value_rd_data_i[thread]),
+        .flags_set_o      (lane_flags_set_o[thread]),
+        .flags_i          (lane_flags_i[thread]),
         .pending_i        (pending),
-        .landing_meta_i   (landing_meta),
-        .landing_value_i  (landing_value),
-        .landed_meta_i    (landed_meta),
-        .landed_value_i   (landed_value),
         .pending_o        (pending[thread]),
         .landing_meta_o   (landing_meta[thread]),
         .landing_value_o  (landing_value[thread]),
         .landed_meta_o    (landed_meta[thread]),
-        .landed_value_o   (landed_value[thread]),
+        .line_change_o    (line_change_o[thread]),
         .victim_req_o     (victim_req_o[thread]),
         .victim_rsp_i     (victim_rsp_i[thread]),
         .nru_touch_o      (nru_touch_o[thread]),
@@ -151,8 +145,6 @@ module hlv_train
         .counter_rd_row_o (counter_rd_row_o[thread]),
         .counter_rd_data_i(counter_rd_data_i[thread]),
         .counter_write_o  (counter_write_o[thread]),
-        .occupancy_add_o  (lane_add[thread]),
-        .occupancy_sub_o  (lane_sub[thread]),
         .stale_o          (lane_stale[thread]),
         .refusal_o        (lane_refusal[thread]),
         .cancel_o         (lane_cancel[thread]),
@@ -167,7 +159,6 @@ module hlv_train
     lane_req_o[WalkLane].valid = walk_req_i.valid && !init_busy_i;
     lane_req_o[WalkLane].urgent = lane_req_o[WalkLane].valid && (walk_wait_q >= WalkWait);
     lane_req_o[WalkLane].read = 1'b1;
-    lane_req_o[WalkLane].copy = walk_req_i.set[0];
     lane_req_o[WalkLane].bank = MaxBankBits'(walk_req_i.set[BankBits-1:0]);
     lane_req_o[WalkLane].halves = 2'b11;
     lane_req_o[WalkLane].row = MaxRowBits'(walk_req_i.set[SetBits-1:BankBits]);
@@ -204,61 +195,53 @@ module hlv_train
   hlv_train_walk #(
       .Cfg(Cfg)
   ) u_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_i        (issue[WalkLane]),
-      .walk_i         (walk_req_i),
-      .meta_rd_data_i (meta_rd_data_i),
-      .pending_i      (pending),
-      .landing_meta_i (landing_meta),
-      .landed_meta_i  (landed_meta),
-      .pending_o      (pending[WalkLane]),
-      .landing_meta_o (landing_meta[WalkLane]),
-      .landed_meta_o  (landed_meta[WalkLane]),
-      .occupancy_sub_o(walk_sub),
-      .busy_o         (walk_lane_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue[WalkLane]),
+      .walk_i        (walk_req_i),
+      .meta_rd_data_i(meta_rd_data_i),
+      .flags_set_o   (lane_flags_set_o[WalkLane]),
+      .flags_i       (lane_flags_i[WalkLane]),
+      .pending_i     (pending),
+      .landing_meta_i(landing_meta),
+      .landed_meta_i (landed_meta),
+      .pending_o     (pending[WalkLane]),
+      .line_change_o (line_change_o[WalkLane]),
+      .busy_o        (walk_lane_busy)
   );
 
-  // The walk writes no values
-  assign landing_value[WalkLane] = '0;
-  assign landed_value[WalkLane]  = '0;
-
-  // Merge the lane writes per half-bank; the arbiter keeps them apart
+  // Write each copy from its own thread lane only
   always_comb begin
-    table_write_o = '0;
-    for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if (landing_meta[lane].set[BankBits-1:0] == BankBits'(half_bank / 2)) begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        table_write_o[copy][half_bank] = '0;
+        if (landing_meta[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) begin
+          table_write_o[copy][half_bank].row =
+              MaxRowBits'(landing_meta[copy].set[SetBits-1:BankBits]);
           for (int way = 0; way < WaysPerHalf; way++) begin
-            if (landing_meta[lane].en[(half_bank%2)*WaysPerHalf+way]) begin
-              table_write_o[half_bank].meta_en[way] = 1'b1;
-              table_write_o[half_bank].row |= MaxRowBits'(landing_meta[lane].set[SetBits-1:BankBits]);
-              table_write_o[half_bank].meta[way] |= landing_meta[lane].meta[(half_bank%2)*WaysPerHalf+way];
-            end
+            table_write_o[copy][half_bank].meta_en[way] =
+                landing_meta[copy].en[(half_bank%2)*WaysPerHalf+way];
+            table_write_o[copy][half_bank].meta[way] =
+                landing_meta[copy].meta[(half_bank%2)*WaysPerHalf+way];
           end
         end
-        if (landing_value[lane].en &&
-            (landing_value[lane].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
-            (landing_value[lane].way[1] == 1'(half_bank % 2))) begin
-          table_write_o[half_bank].value_en = 1'b1;
-          table_write_o[half_bank].value_way |= landing_value[lane].way[0];
-          table_write_o[half_bank].values |= landing_value[lane].values;
+        if (landing_value[copy].en &&
+            (landing_value[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
+            (landing_value[copy].way[1] == 1'(half_bank % 2))) begin
+          table_write_o[copy][half_bank].value_en = 1'b1;
+          table_write_o[copy][half_bank].value_way = landing_value[copy].way[0];
+          table_write_o[copy][half_bank].values = landing_value[copy].values;
         end
       end
     end
   end
 
-  // Occupancy changes and events
+  // Events
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      occupancy_add_o[thread] = lane_add[thread];
-      occupancy_sub_o[thread] = walk_sub[thread];
-      for (int lane = 0; lane < NumThreads; lane++) begin
-        occupancy_sub_o[thread] = occupancy_sub_o[thread] + 3'(lane_sub[lane][thread]);
-      end
       train_event_o[thread].queue_full = drop_full[thread];
       train_event_o[thread].stale = lane_stale[thread];
-      train_event_o[thread].suppressed = drop_suppressed[thread] || lane_cancel[thread];
+      train_event_o[thread].suppressed = 2'(drop_suppressed[thread]) + 2'(lane_cancel[thread]);
       train_event_o[thread].allocation = lane_allocation[thread];
       train_event_o[thread].refusal = lane_refusal[thread];
       train_event_o[thread].written = lane_written[thread];
@@ -267,20 +250,6 @@ module hlv_train
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NumHalfBanks-1:0][1:0] write_count;
-
-  always_comb begin
-    for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-      write_count[half_bank] = '0;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if ((landing_meta[lane].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
-            (landing_meta[lane].en[(half_bank%2)*WaysPerHalf+:WaysPerHalf] != '0)) begin
-          write_count[half_bank] = write_count[half_bank] + 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_assert
     a_grant_requested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -291,13 +260,28 @@ module hlv_train
         init_busy_i |-> !lane_req_o[lane].valid);
   end
 
-  for (genvar half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin : g_hb_assert
-    a_one_write_per_half_bank :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) write_count[half_bank] <= 2'd1);
+  // Copy T holds only what lane T writes
+  for (genvar copy = 0; copy < NumReadCopies; copy++) begin : g_copy_assert
+    for (genvar half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin : g_hb_assert
+      for (genvar way = 0; way < WaysPerHalf; way++) begin : g_way_assert
+        a_meta_write_own_lane :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            table_write_o[copy][half_bank].meta_en[way] |->
+            landing_meta[copy].en[(half_bank%2)*WaysPerHalf+way] &&
+            (landing_meta[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
+            (table_write_o[copy][half_bank].meta[way] ==
+             landing_meta[copy].meta[(half_bank%2)*WaysPerHalf+way]));
+      end
 
-    a_value_write_has_meta :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        table_write_o[half_bank].value_en |-> table_write_o[half_bank].meta_en != '0);
+      a_value_write_own_lane :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].value_en |-> landing_value[copy].en &&
+          (table_write_o[copy][half_bank].values == landing_value[copy].values));
+
+      a_value_write_has_meta :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].value_en |-> table_write_o[copy][half_bank].meta_en != '0);
+    end
   end
 
   logic [NumThreads-1:0] unread_issue_q;
@@ -313,10 +297,6 @@ module hlv_train
   end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
-    a_one_suppressed_event :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(drop_suppressed[thread] && lane_cancel[thread]));
-
     // An update issued without a read never reads values
     a_unread_no_value_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,16 +17,14 @@ module hlv_train_lane
     input  logic                   [  NumDomains-1:0]                     suppress_i,
     input  hlv_meta_t              [NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_rd_data_i,
     input  hlv_values_t            [NumHalfBanks-1:0]                     value_rd_data_i,
+    output logic                   [  MaxSetBits-1:0]                     flags_set_o,
+    input  hlv_line_flags_t                                               flags_i,
     input  hlv_train_pending_t     [    NumLanes-1:0]                     pending_i,
-    input  hlv_train_meta_write_t  [    NumLanes-1:0]                     landing_meta_i,
-    input  hlv_train_value_write_t [    NumLanes-1:0]                     landing_value_i,
-    input  hlv_train_meta_write_t  [    NumLanes-1:0]                     landed_meta_i,
-    input  hlv_train_value_write_t [    NumLanes-1:0]                     landed_value_i,
     output hlv_train_pending_t                                            pending_o,
     output hlv_train_meta_write_t                                         landing_meta_o,
     output hlv_train_value_write_t                                        landing_value_o,
     output hlv_train_meta_write_t                                         landed_meta_o,
-    output hlv_train_value_write_t                                        landed_value_o,
+    output hlv_line_change_t                                              line_change_o,
     output hlv_victim_req_t                                               victim_req_o,
     input  hlv_victim_rsp_t                                               victim_rsp_i,
     output hlv_nru_touch_t                                                nru_touch_o,
@@ -35,8 +33,6 @@ module hlv_train_lane
     output logic                   [    NumSlots-1:0][CounterRowBits-1:0] counter_rd_row_o,
     input  hlv_counter_row_t       [    NumSlots-1:0]                     counter_rd_data_i,
     output hlv_counter_write_t     [    NumSlots-1:0]                     counter_write_o,
-    output logic                                                          occupancy_add_o,
-    output logic                   [  NumThreads-1:0]                     occupancy_sub_o,
     output logic                                                          stale_o,
     output logic                                                          refusal_o,
     output logic                                                          cancel_o,
@@ -53,34 +49,38 @@ module hlv_train_lane
 
   // S1: identity forwarding and decision
 
-  logic                         s1_valid_q;
-  logic                         s1_follow_q;
-  logic                         s1_ride_q;
-  hlv_train_op_t                s1_op_q;
-  logic          [BankBits-1:0] s1_bank;
-  logic          [ RowBits-1:0] s1_row;
-  logic                         s1_shared;
-  logic          [         1:0] s1_halves;
-  logic          [ NumWays-1:0] s1_allowed;
-  hlv_meta_t     [ NumWays-1:0] s1_array;
-  hlv_meta_t     [ NumWays-1:0] s1_word;
-  hlv_line_id_t  [ NumWays-1:0] s1_id;
-  logic          [ NumWays-1:0] s1_match;
-  logic          [ NumWays-1:0] s1_search;
-  logic                         s1_named_ok;
-  logic                         s1_found;
-  logic                         s1_miss;
-  logic                         s1_allocate;
-  logic                         s1_keep;
-  logic          [         1:0] s1_way;
-  logic                         s1_line;
-  logic          [         1:0] s1_line_way;
+  logic                           s1_valid_q;
+  logic                           s1_follow_q;
+  logic                           s1_ride_q;
+  hlv_train_op_t                  s1_op_q;
+  logic            [BankBits-1:0] s1_bank;
+  logic            [ RowBits-1:0] s1_row;
+  logic                           s1_shared;
+  logic            [         1:0] s1_halves;
+  logic            [ NumWays-1:0] s1_allowed;
+  hlv_meta_t       [ NumWays-1:0] s1_array;
+  hlv_meta_t       [ NumWays-1:0] s1_word;
+  hlv_line_id_t    [ NumWays-1:0] s1_id;
+  hlv_line_flags_t                s1_flags;
+  logic            [ NumWays-1:0] s1_read;
+  logic            [ NumWays-1:0] s1_match;
+  logic            [ NumWays-1:0] s1_search;
+  logic                           s1_named_ok;
+  logic                           s1_found;
+  logic                           s1_miss;
+  logic                           s1_allocate;
+  logic                           s1_keep;
+  logic            [         1:0] s1_way;
+  logic                           s1_line;
+  logic            [         1:0] s1_line_way;
 
-  // Follow an update of the same line issued in the previous cycle that read our halves.
-  // The compare uses registered fields only, because it feeds the arbiter.
+  // Follow an update of the same line with the same lookup outcome, issued in the
+  // previous cycle, that read our halves. The compare uses registered fields only,
+  // because it feeds the arbiter.
   assign follow_o = s1_valid_q && (op_i.entry.set == s1_op_q.entry.set) &&
       (op_i.entry.tag == s1_op_q.entry.tag) && (op_i.entry.domain == s1_op_q.entry.domain) &&
-      (op_i.sharing == s1_op_q.sharing) &&
+      (op_i.sharing == s1_op_q.sharing) && (op_i.entry.hit == s1_op_q.entry.hit) &&
+      (!op_i.entry.hit || (op_i.entry.way == s1_op_q.entry.way)) &&
       ((hlv_train_halves(
       op_i.sharing, op_i.entry.hit, op_i.entry.way[1], 1'(Thread)
   ) & ~s1_halves) == '0);
@@ -124,19 +124,24 @@ module hlv_train_lane
       .Cfg(Cfg)
   ) u_snoop (
       .set_i    (s1_op_q.entry.set),
-      .halves_i (s1_halves),
       .array_i  (s1_array),
-      .landed_i (landed_meta_i),
-      .landing_i(landing_meta_i),
-      .pending_i(pending_i),
+      .landed_i (landed_meta_o),
+      .landing_i(landing_meta_o),
+      .pending_i(pending_o),
       .word_o   (s1_word),
       .id_o     (s1_id)
   );
 
-  // Match the line of the update
+  // Read the line flops of the set and apply the decisions in S2
+  assign flags_set_o = s1_op_q.entry.set;
+  assign s1_flags = hlv_flags_forward(flags_i, s1_op_q.entry.set, SetMask, pending_i);
+  assign s1_read = {{WaysPerHalf{s1_halves[1]}}, {WaysPerHalf{s1_halves[0]}}};
+
+  // Match the line of the update: the flops give the way to this thread, the own copy
+  // holds its domain and tag
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
-      s1_match[way] = s1_id[way].valid && (s1_id[way].owner == 1'(Thread)) &&
+      s1_match[way] = s1_read[way] && s1_flags.valid[way] && (s1_flags.owner[way] == 1'(Thread)) &&
           (s1_id[way].domain == s1_op_q.entry.domain) && (s1_id[way].tag == s1_op_q.entry.tag);
     end
   end
@@ -162,9 +167,16 @@ module hlv_train_lane
     end
     s1_keep = s1_found || s1_allocate;
 
-    // Carry the line of the tag even when the update does not write it
-    s1_line = s1_found || (s1_valid_q && (s1_search != '0));
-    s1_line_way = s1_found ? s1_way : hlv_first_way(s1_search);
+    // Carry the line of the update even when it does not write it. A named way in a
+    // half that was read is read even when stale, so that a follower naming it gets
+    // its own line.
+    if (s1_op_q.entry.hit) begin
+      s1_line = s1_valid_q && s1_read[s1_op_q.entry.way];
+      s1_line_way = s1_op_q.entry.way;
+    end else begin
+      s1_line = s1_found;
+      s1_line_way = hlv_first_way(s1_search);
+    end
   end
 
   assign stale_o   = s1_valid_q && s1_op_q.entry.hit && !s1_named_ok;
@@ -178,10 +190,8 @@ module hlv_train_lane
     victim_req_o.set = s1_op_q.entry.set;
     victim_req_o.sharing = s1_op_q.sharing;
     victim_req_o.cap = s1_op_q.cap;
-    for (int way = 0; way < NumWays; way++) begin
-      victim_req_o.way_valid[way] = s1_id[way].valid;
-      victim_req_o.way_owner[way] = s1_id[way].owner;
-    end
+    victim_req_o.way_valid = s1_flags.valid;
+    victim_req_o.way_owner = s1_flags.owner;
   end
 
   // Touch the NRU bit of the trained way
@@ -229,7 +239,9 @@ module hlv_train_lane
   logic                   [  NumSlots-1:0] s2_compared;
   logic                   [  NumSlots-1:0] s2_matched;
   logic                   [  NumSlots-1:0] s2_count_en;
+  hlv_train_meta_write_t                   s3_meta_q;
   hlv_train_value_write_t                  s3_value_q;
+  hlv_train_value_write_t                  s4_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,23 +292,22 @@ module hlv_train_lane
     pending_o.valid = s2_write;
     pending_o.set = s2_set_q;
     pending_o.ways = s2_way_mask;
+    pending_o.allocate = s2_allocate_q;
     pending_o.clear = 1'b0;
-    pending_o.id.valid = 1'b1;
-    pending_o.id.owner = 1'(Thread);
     pending_o.id.domain = s2_domain_q;
     pending_o.id.tag = s2_tag_q;
     pending_o.id.gen = s2_gen_q;
   end
 
-  // Take the writes landing in this cycle
+  // Take the own writes landing in this cycle
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
-      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), landing_meta_i);
+      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), s3_meta_q);
     end
-    s2_old_meta = s2_word[s2_way_q];
+    s2_old_meta   = s2_word[s2_way_q];
     s2_old_values = s2_follow_q ? s3_value_q.values : value_rd_data_i[{s2_bank, s2_way_q[1]}];
-    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landed_value_i);
-    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, landing_value_i);
+    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s4_value_q);
+    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s3_value_q);
   end
 
   hlv_train_update u_update (
@@ -305,7 +316,6 @@ module hlv_train_lane
       .value_i     (s2_value_q),
       .last_value_i(s2_last_value_q),
       .allocate_i  (s2_allocate_q),
-      .thread_i    (1'(Thread)),
       .domain_i    (s2_domain_q),
       .tag_i       (s2_tag_q),
       .meta_o      (s2_new_meta),
@@ -325,23 +335,20 @@ module hlv_train_lane
 
   // S3: table write, counter update
 
-  hlv_train_meta_write_t                                       s3_meta_q;
-  logic                                                        s3_allocate_q;
-  logic                                                        s3_written_q;
-  logic                   [NumThreads-1:0]                     s3_sub_q;
-  logic                                                        s3_busy_q;
-  logic                   [  NumSlots-1:0]                     s3_count_en_q;
-  logic                   [  NumSlots-1:0]                     s3_count_up_q;
-  logic                   [  NumSlots-1:0][CounterRowBits-1:0] s3_count_row_q;
-  logic                   [  NumSlots-1:0][CounterSelBits-1:0] s3_count_sel_q;
-  hlv_profile_e                                                s3_profile_q;
-  hlv_counter_row_t       [  NumSlots-1:0]                     s3_row_data;
-  hlv_counter_write_t     [  NumSlots-1:0]                     s3_counter;
+  logic                                                     s3_allocate_q;
+  logic                                                     s3_written_q;
+  logic                                                     s3_busy_q;
+  logic                  [NumSlots-1:0]                     s3_count_en_q;
+  logic                  [NumSlots-1:0]                     s3_count_up_q;
+  logic                  [NumSlots-1:0][CounterRowBits-1:0] s3_count_row_q;
+  logic                  [NumSlots-1:0][CounterSelBits-1:0] s3_count_sel_q;
+  hlv_profile_e                                             s3_profile_q;
+  hlv_counter_row_t      [NumSlots-1:0]                     s3_row_data;
+  hlv_counter_write_t    [NumSlots-1:0]                     s3_counter;
 
-  hlv_train_meta_write_t                                       s4_meta_q;
-  hlv_train_value_write_t                                      s4_value_q;
-  hlv_counter_write_t     [  NumSlots-1:0]                     s4_counter_q;
-  hlv_counter_write_t     [  NumSlots-1:0]                     s5_counter_q;
+  hlv_train_meta_write_t                                    s4_meta_q;
+  hlv_counter_write_t    [NumSlots-1:0]                     s4_counter_q;
+  hlv_counter_write_t    [NumSlots-1:0]                     s5_counter_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +356,6 @@ module hlv_train_lane
       s3_value_q <= '0;
       s3_allocate_q <= 1'b0;
       s3_written_q <= 1'b0;
-      s3_sub_q <= '0;
       s3_busy_q <= 1'b0;
       s3_count_en_q <= '0;
       s3_count_up_q <= '0;
@@ -367,10 +373,6 @@ module hlv_train_lane
       s3_allocate_q <= s2_write && s2_allocate_q;
       s3_written_q <= s2_write;
       s3_busy_q <= s2_busy_q;
-      s3_sub_q <= '0;
-      if (s2_write && s2_allocate_q && s2_old_meta.valid) begin
-        s3_sub_q[s2_old_meta.owner] <= 1'b1;
-      end
       s3_count_en_q <= s2_count_en;
       s3_count_up_q <= s2_matched;
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -383,8 +385,6 @@ module hlv_train_lane
 
   assign landing_meta_o = s3_meta_q;
   assign landing_value_o = s3_value_q;
-  assign occupancy_add_o = s3_allocate_q;
-  assign occupancy_sub_o = s3_sub_q;
   assign allocation_o = s3_allocate_q;
   assign written_o = s3_written_q;
 
@@ -422,39 +422,53 @@ module hlv_train_lane
   end
 
   assign landed_meta_o   = s4_meta_q;
-  assign landed_value_o  = s4_value_q;
   assign counter_write_o = s4_counter_q;
+
+  // Set the line flops of a new line as its write lands
+  always_comb begin
+    line_change_o = '0;
+    line_change_o.allocate = s3_allocate_q;
+    line_change_o.set = s3_value_q.set;
+    line_change_o.way = s3_value_q.way;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
   logic [NumWays-1:0][NumWays-1:0] s2_duplicate;
   hlv_meta_t [NumWays-1:0] s2_after;
+  logic [NumWays-1:0] s2_own_after;
   logic [NumWays-1:0] s2_allowed;
   logic [NumWays-1:0] s2_read;
   logic [1:0] s2_halves_q;
+  hlv_line_flags_t s2_flags_q;
+  logic s2_way_own;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_halves_q <= '0;
+      s2_flags_q  <= '0;
     end else if (s1_valid_q) begin
       s2_halves_q <= s1_halves;
+      s2_flags_q  <= s1_flags;
     end
   end
 
   assign s2_allowed = (s2_sharing_q == SharingShared) ? 4'b1111 : OwnWays;
   assign s2_read = {{WaysPerHalf{s2_halves_q[1]}}, {WaysPerHalf{s2_halves_q[0]}}};
+  assign s2_way_own = s2_flags_q.valid[s2_way_q] && (s2_flags_q.owner[s2_way_q] == 1'(Thread));
 
-  // Set contents after this write
+  // Own lines of the set after this write
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
       s2_after[way] = (2'(way) == s2_way_q) ? s2_new_meta : s2_word[way];
+      s2_own_after[way] = (2'(way) == s2_way_q) ||
+          (s2_flags_q.valid[way] && (s2_flags_q.owner[way] == 1'(Thread)));
     end
     for (int first = 0; first < NumWays; first++) begin
       for (int second = 0; second < NumWays; second++) begin
         s2_duplicate[first][second] = (first < second) && s2_allowed[first] &&
-            s2_allowed[second] && s2_read[first] && s2_read[second] && s2_after[first].valid && s2_after[second].valid &&
-            (s2_after[first].owner == s2_after[second].owner) &&
-            (s2_after[first].domain == s2_after[second].domain) &&
+            s2_allowed[second] && s2_read[first] && s2_read[second] && s2_own_after[first] &&
+            s2_own_after[second] && (s2_after[first].domain == s2_after[second].domain) &&
             (s2_after[first].tag == s2_after[second].tag);
       end
     end
@@ -463,20 +477,26 @@ module hlv_train_lane
   a_no_duplicate_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_write |-> s2_duplicate == '0);
 
+  // An update writes a line that the flops give to its thread, or a new line
   a_isolation_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_write |-> s2_new_meta.owner == 1'(Thread) && s2_allowed[s2_way_q]);
+      s2_write |-> s2_allowed[s2_way_q] && (s2_allocate_q || s2_way_own));
 
   // A line of the other thread is only ever evicted, never updated
   a_isolation_other_thread :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_write && s2_old_meta.valid && s2_old_meta.owner != 1'(Thread) |-> s2_allocate_q);
+      s2_write && s2_flags_q.valid[s2_way_q] && (s2_flags_q.owner[s2_way_q] != 1'(Thread)) |->
+      s2_allocate_q);
 
   a_update_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_write && !s2_allocate_q |-> s2_old_meta.valid && s2_old_meta.owner == 1'(Thread) &&
-      s2_old_meta.domain == s2_domain_q && s2_old_meta.tag == s2_tag_q &&
-      s2_old_meta.gen == s2_gen_q);
+      s2_write && !s2_allocate_q |-> s2_way_own && s2_old_meta.domain == s2_domain_q &&
+      s2_old_meta.tag == s2_tag_q && s2_old_meta.gen == s2_gen_q);
+
+  // The new line takes the generation of the own copy's word plus one
+  a_new_line_from_own_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_write && s2_allocate_q |-> s2_gen_q == s2_old_meta.gen + GenBits'(1));
 
   a_new_line_generation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

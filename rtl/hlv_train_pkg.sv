@@ -13,20 +13,20 @@ package hlv_train_pkg;
     logic [2:0] cap;
   } hlv_train_op_t;
 
-  // Line identity used for training decisions
+  // Line identity held in the owner's copy
   typedef struct packed {
-    logic valid;
-    logic owner;
     logic [DomainBits-1:0] domain;
     logic [TagBits-1:0] tag;
     logic [GenBits-1:0] gen;
   } hlv_line_id_t;
 
-  // Decision of an operation in S2, seen by younger operations in S1
+  // Decision of an operation in S2, seen by younger operations in S1. A thread
+  // lane publishes the line it writes, the walk lane the ways it clears.
   typedef struct packed {
     logic valid;
     logic [MaxSetBits-1:0] set;
     logic [NumWays-1:0] ways;
+    logic allocate;
     logic clear;
     hlv_line_id_t id;
   } hlv_train_pending_t;
@@ -75,8 +75,6 @@ package hlv_train_pkg;
   /* verilator lint_off UNUSEDSIGNAL */  // the value count and histories are not part of the identity
   function automatic hlv_line_id_t hlv_line_id(hlv_meta_t meta);
     hlv_line_id_t id;
-    id.valid = meta.valid;
-    id.owner = meta.owner;
     id.domain = meta.domain;
     id.tag = meta.tag;
     id.gen = meta.gen;
@@ -84,30 +82,45 @@ package hlv_train_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Meta word of one way after the lane writes of one cycle
+  // Meta word of one way after one lane write
   function automatic hlv_meta_t hlv_meta_forward(hlv_meta_t word, logic [MaxSetBits-1:0] set,
                                                  logic [MaxSetBits-1:0] set_mask, logic [1:0] way,
-                                                 hlv_train_meta_write_t [NumLanes-1:0] writes);
-    hlv_meta_t result;
-    result = word;
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (writes[lane].en[way] && (((writes[lane].set ^ set) & set_mask) == '0)) begin
-        result = writes[lane].meta[way];
-      end
+                                                 hlv_train_meta_write_t write);
+    if (write.en[way] && (((write.set ^ set) & set_mask) == '0)) begin
+      return write.meta[way];
     end
-    return result;
+    return word;
   endfunction
 
-  // Values of one row after the lane writes of one cycle
+  // Values of one row after one lane write
   function automatic hlv_values_t hlv_values_forward(
       hlv_values_t values, logic [MaxSetBits-1:0] set, logic [MaxSetBits-1:0] set_mask,
-      logic [1:0] way, hlv_train_value_write_t [NumLanes-1:0] writes);
-    hlv_values_t result;
-    result = values;
+      logic [1:0] way, hlv_train_value_write_t write);
+    if (write.en && (write.way == way) && (((write.set ^ set) & set_mask) == '0)) begin
+      return write.values;
+    end
+    return values;
+  endfunction
+
+  // Line flops of one set after the S2 decisions of every lane: walk clears
+  // first, then allocations, as they will land together
+  function automatic hlv_line_flags_t hlv_flags_forward(
+      hlv_line_flags_t flags, logic [MaxSetBits-1:0] set, logic [MaxSetBits-1:0] set_mask,
+      hlv_train_pending_t [NumLanes-1:0] pending);
+    hlv_line_flags_t result;
+    result = flags;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (writes[lane].en && (writes[lane].way == way) &&
-          (((writes[lane].set ^ set) & set_mask) == '0)) begin
-        result = writes[lane].values;
+      if (pending[lane].valid && pending[lane].clear &&
+          (((pending[lane].set ^ set) & set_mask) == '0)) begin
+        result.valid &= ~pending[lane].ways;
+      end
+    end
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      if (pending[lane].valid && pending[lane].allocate &&
+          (((pending[lane].set ^ set) & set_mask) == '0)) begin
+        result.valid |= pending[lane].ways;
+        result.owner = (result.owner & ~pending[lane].ways) |
+            (pending[lane].ways & {NumWays{1'(lane)}});
       end
     end
     return result;

@@ -11,7 +11,6 @@ module hlv_train_queue
     input  hlv_train_push_t  [NumCommitPorts-1:0] push_i,
     input  logic             [    NumDomains-1:0] suppress_i,
     input  logic                                  init_busy_i,
-    input  logic                                  hold_drop_i,
     input  logic                                  issue_i,
     output logic                                  request_o,
     output logic                                  urgent_o,
@@ -78,7 +77,7 @@ module hlv_train_queue
   // Request the head or drop it when suppressed
   assign request_o = head_valid && !head_suppressed && !init_busy_i;
   assign urgent_o = request_o && ((wait_q >= UrgentWait) || (count_q >= UrgentLevel));
-  assign drop_suppressed_o = head_suppressed && !hold_drop_i;
+  assign drop_suppressed_o = head_suppressed;
   assign pop = (issue_i && request_o) || drop_suppressed_o;
   assign pop_fifo = pop_fifo_by[pop];
   assign pop_stage = pop_stage_by[pop];
@@ -180,8 +179,11 @@ module hlv_train_queue
 
   // Assertions
 `ifndef SYNTHESIS
-  // The last line write of an update lands three cycles after its issue
-  localparam int unsigned WriteBound = (Depth + 2) * (Cfg.UrgentWait + 3) + 4;
+  // An update enters the input stage one cycle after its commit with at most
+  // Depth + StageSize - 1 updates ahead. Each oldest update issues within
+  // UrgentWait + 2 cycles, and its line lands three cycles after the issue.
+  localparam int unsigned IssueWait = Cfg.UrgentWait + 2;
+  localparam int unsigned WriteBound = (Depth + StageSize) * IssueWait + 3;
   localparam int unsigned HeadBound = WriteBound - 3;
 
   typedef logic [63:0] stamp_t;

@@ -8,7 +8,6 @@ module hlv_train_update
     input  logic        [ ValueBits-1:0] value_i,
     input  logic                         last_value_i,
     input  logic                         allocate_i,
-    input  logic                         thread_i,
     input  logic        [DomainBits-1:0] domain_i,
     input  logic        [   TagBits-1:0] tag_i,
     output hlv_meta_t                    meta_o,
@@ -36,8 +35,6 @@ module hlv_train_update
     values_o = old_values_i;
     if (allocate_i) begin
       // Start a new line
-      meta_o.valid = 1'b1;
-      meta_o.owner = thread_i;
       meta_o.domain = domain_i;
       meta_o.tag = tag_i;
       meta_o.gen = old_meta_i.gen + 1'b1;

@@ -89,7 +89,7 @@ package hlv_tb_pkg;
   localparam int QueueDepth = 16;
   localparam int InitCycles = 128;
   localparam int WriteMin = 4;
-  localparam int WriteMax = 202;
+  localparam int WriteMax = 183;
 
   function automatic int reg_key(hlv_reg_key_e key);
     return hlv_regs_value(int'(key));
@@ -180,10 +180,8 @@ package hlv_tb_pkg;
     endfunction
   endclass
 
-  // Line of the model's table
+  // Words of one line in its owner's copy of the arrays
   typedef struct packed {
-    bit valid;
-    bit owner;
     bit [DomainBits-1:0] domain;
     bit [TagBits-1:0] tag;
     bit [GenBits-1:0] gen;
@@ -192,21 +190,10 @@ package hlv_tb_pkg;
     bit [NumSlots-1:0][ValueBits-1:0] value;
   } tb_line_t;
 
-  // Outcome of one training update
-  typedef enum int {
-    UpdPending,
-    UpdWritten,
-    UpdStale,
-    UpdRefused,
-    UpdQueueFull,
-    UpdSuppressed
-  } tb_update_status_e;
-
+  // Training update, from its commit to its issue
   typedef struct {
     int seq;
-    longint gseq;
     longint commit_cycle;
-    longint earliest_write;
     bit thread;
     bit [DomainBits-1:0] domain;
     bit [7:0] set;
@@ -215,21 +202,74 @@ package hlv_tb_pkg;
     bit [1:0] way;
     bit [GenBits-1:0] gen;
     bit [ValueBits-1:0] value;
+    longint issue_cycle;
+    bit sharing;
     bit last_value;
     bit profile;
-    bit sharing;
     bit [2:0] cap;
-    tb_update_status_e status;
-    bit maybe_dropped;
-    bit allocated;
-    bit wrote_line;
-    bit [1:0] way_written;
-    tb_line_t line_before;
-    tb_line_t line_after;
-    bit [NumSlots-1:0] counter_touched;
-    bit [NumSlots-1:0][HistBits-1:0] counter_index;
-    bit [NumSlots-1:0][CounterBits-1:0] counter_before;
+    bit [15:0] needs;
+    bit [15:0] read_ports;
+    bit urgent;
+    bit shared_read;
+    bit followed;
   } tb_update_t;
+
+  // Walk operation of one set
+  typedef struct {
+    longint issue_cycle;
+    int set;
+    bit [NumDomains-1:0] mask;
+    bit urgent;
+  } tb_walk_op_t;
+
+  // Victim that the other thread may not choose
+  typedef struct {
+    longint issue_cycle;
+    bit thread;
+    int set;
+    int way;
+  } tb_hold_t;
+
+  // Change that lands in the table as lookups see it
+  typedef enum int {
+    ChangeWord,
+    ChangeFlops,
+    ChangeCounter
+  } tb_change_kind_e;
+
+  typedef struct {
+    longint cycle;
+    tb_change_kind_e kind;
+    bit thread;
+    int set;
+    int way;
+    tb_line_t word;
+    bit valid;
+    bit owner;
+    int slot;
+    int index;
+    bit [CounterBits-1:0] value;
+  } tb_change_t;
+
+  // Counter writes of one update
+  typedef struct packed {
+    bit [NumSlots-1:0] touched;
+    bit [NumSlots-1:0][HistBits-1:0] index;
+    bit [NumSlots-1:0][CounterBits-1:0] value;
+  } tb_counter_writes_t;
+
+  // Event counted in a given cycle
+  typedef struct {
+    longint cycle;
+    bit thread;
+    int index;
+  } tb_event_t;
+
+  // Another value that two writebacks of one load in one cycle may have stored
+  typedef struct {
+    int index;
+    bit [ValueBits-1:0] value;
+  } tb_fork_t;
 
   // VPQ entry as the model sees it
   typedef struct {
@@ -244,49 +284,34 @@ package hlv_tb_pkg;
     bit hit;
     bit [1:0] way;
     bit [GenBits-1:0] gen;
-    bit outcome_known;
     bit [DomainBits-1:0] domain;
     bit [7:0] set;
     bit [TagBits-1:0] tag;
     bit wb_done;
     longint wb_cycle;
     bit [ValueBits-1:0] wb_value;
-    bit wb_value_ambiguous;
-    bit wb_store_ambiguous;
   } tb_vpq_entry_t;
 
-  // Lookup waiting for its response
+  // Lookup waiting for its response, with the expected outcome
   typedef struct {
     longint cycle;
     int port;
     hlv_lookup_req_t req;
     bit [7:0] set;
     bit [TagBits-1:0] tag;
-    bit killed;
-    bit admitted;
-    hlv_reason_e base_reason;
-    bit has_base_reason;
-    bit suppress_ambiguous;
-    bit conflict_exact;
-    int taker_port;
-    int taker_state;
-    bit conflict_possible;
     bit last_value;
     bit profile;
     bit sharing;
-    bit sharing_ambiguous;
-    int group_leader;
+    bit killed;
+    bit admitted;
+    bit lost;
+    int taker;
+    hlv_reason_e reason;
+    bit [ValueBits-1:0] value;
+    bit hit;
+    bit [1:0] way;
+    bit [GenBits-1:0] gen;
   } tb_lookup_t;
-
-  // Training queue occupancy simulation entry
-  typedef struct {
-    int seq;
-    bit [2:0] bank;
-    longint arrival;
-    bit [7:0] set;
-    bit [TagBits-1:0] tag;
-    bit [DomainBits-1:0] domain;
-  } tb_queue_item_t;
 
   function automatic bit [2:0] pc_bank(bit [63:0] pc);
     return pc[3:1];

@@ -57,6 +57,7 @@ module tb_top;
 
   // Environment
   hlv_scoreboard sb;
+  hlv_model_set models;
   hlv_model model;
   hlv_core_bfm core;
   hlv_apb_master apb;
@@ -121,7 +122,8 @@ module tb_top;
       drive(in);
       #(SampleDelay);
       out = sample ();
-      model.step(in, out);
+      models.step(in, out);
+      model = models.primary();
       if (in.rst_n) apb.observe(in, out, cycle);
       last_in  = in;
       last_out = out;
@@ -242,19 +244,15 @@ module tb_top;
     wait_cycles(WriteMax + 20);
   endtask
 
-  // Every event counter against the model
+  // Every event counter, which the model checks on each read, and the fate of every update
   task automatic check_counters();
     longint value;
-    longint low;
-    longint high;
     longint outcomes;
+    sb.check(model.training_idle(), "training still in flight when the counters are read");
     for (int t = 0; t < NumThreads; t++) begin
       outcomes = 0;
       for (int i = 0; i < NumCounters; i++) begin
         counter_read(t, i, value);
-        model.counter_range(t, i, low, high);
-        sb.check(value >= low && value <= high, $sformatf(
-                 "thread %0d counter %0d: %0d, model expects %0d..%0d", t, i, value, low, high));
         if (i inside {CntDropQueueFull, CntDropStale, CntDropSuppressed, CntRefusals, CntTrained})
           outcomes += value;
       end
@@ -270,7 +268,6 @@ module tb_top;
 
   task automatic check_occupancy();
     bit [31:0] data;
-    if (!model.quiescent()) return;
     reg_read(KeyRegOcc0, data);
     reg_read(KeyRegOcc1, data);
   endtask
@@ -282,29 +279,14 @@ module tb_top;
 
   task automatic finish_test();
     test_done = 1;
-    for (int t = 0; t < NumThreads; t++) begin
-      if (model.unsettled_drops[t].size() > 0)
-        $display(
-            "NOTE thread %0d: %0d possible queue-full drops were never settled, %0d mismatches held on them are not counted",
-            t,
-            model.unsettled_drops[t].size(),
-            model.held_errors[t].size()
-        );
-    end
     $display(
         "SUMMARY test %s seed %0d: %0d cycles, %0d checks, %0d errors (%0d isolation), responses %0d, predictions t0 %0d t1 %0d",
         test_name, seed, cycle, sb.checks, sb.errors + test_failures, sb.isolation_errors,
         model.stat_responses, model.stat_predictions[0], model.stat_predictions[1]);
-    $display(
-        "SUMMARY table checks: exact %0d loose %0d (%s exact); thread 0 exact %0d loose %0d (%s); thread 1 exact %0d loose %0d (%s); possible queue-full drops t0 %0d (%0d settled as none) t1 %0d (%0d settled as none)",
-        model.stat_exact_checks, model.stat_loose_checks, percent(
-        model.stat_exact_checks, model.stat_exact_checks + model.stat_loose_checks),
-        model.stat_exact_by_thread[0], model.stat_loose_by_thread[0], percent(
-        model.stat_exact_by_thread[0], model.stat_exact_by_thread[0] + model.stat_loose_by_thread[0]
-        ), model.stat_exact_by_thread[1], model.stat_loose_by_thread[1], percent(
-        model.stat_exact_by_thread[1], model.stat_exact_by_thread[1] + model.stat_loose_by_thread[1]
-        ), model.stat_maybe_drops[0], model.stat_drops_settled[0], model.stat_maybe_drops[1],
-        model.stat_drops_settled[1]);
+    $display("SUMMARY exact checks: %s", model.summary());
+    if (models.stat_forks > 0)
+      $display("SUMMARY same-cycle writebacks left %0d stored values open, %0d worlds remain",
+               models.stat_forks, models.worlds.size());
     if (sb.errors + test_failures == 0) $display("RESULT PASS %s %0d", test_name, seed);
     else $display("RESULT FAIL %s %0d: %s", test_name, seed, sb.first_error);
     $finish;
@@ -321,6 +303,7 @@ module tb_top;
   `include "hlv_tests_ctx.svh"
   `include "hlv_tests_train.svh"
   `include "hlv_tests_lookup.svh"
+  `include "hlv_tests_order.svh"
 
   // Test selection
   initial begin
@@ -330,7 +313,8 @@ module tb_top;
     budget = 200000;
     if ($value$plusargs("cycles=%d", budget_arg)) budget = budget_arg;
     sb = new();
-    model = new(sb);
+    models = new(sb);
+    model = models.primary();
     core = new(seed);
     apb = new();
     cycle = 0;

@@ -73,17 +73,6 @@ function automatic bit ext_find_pair(int thread, bit [RobIdBits-1:0] rob_id,
   return 0;
 endfunction
 
-// Updates of the domain that the model found in flight at the last INVAL write
-function automatic int ext_model_inval_in_flight(bit [DomainBits-1:0] domain);
-  return model.inval_caught;
-endfunction
-
-// A mode change takes effect at issue, so updates in flight may train under either mode
-function automatic void ext_model_mode_change();
-  if (!model.training_in_flight(model.cycle - 2)) return;
-  for (int t = 0; t < NumThreads; t++) model.training_counters_loose[t] = 1;
-endfunction
-
 // Expected register map, written from the register table of the specification
 function automatic int ext_reg_access(int address);
   // Return 0 unmapped, 1 read-only, 2 read-write, 3 write-only

@@ -110,33 +110,24 @@ task automatic test_smoke();
   register_checks();
 endtask
 
-// Read DROP_QUEUE_FULL of both threads at a quiet point, so the model settles possible drops
-task automatic settle_drops();
+// Read the queue-full and training counters of both threads under traffic
+bit counter_watch_on;
+
+task automatic watch_counters();
   bit [31:0] data;
   bit error;
-  wait_cycles(6);
-  for (int t = 0; t < NumThreads; t++) begin
-    apb_read(hlv_regs_counter_offset(t, counter_key_index(CntDropQueueFull), 0), data, error);
-    test_check(!error && model.unsettled_drops[t].size() == 0, $sformatf(
-               "thread %0d: possible queue-full drops still unsettled", t));
-  end
-endtask
-
-// Read DROP_QUEUE_FULL of both threads in the background, so the model settles possible drops
-bit drop_watch_on;
-
-task automatic watch_drops();
-  bit [31:0] data;
-  bit error;
-  drop_watch_on = 1;
+  counter_watch_on = 1;
   fork
-    while (drop_watch_on) begin
+    while (counter_watch_on) begin
       for (int t = 0; t < NumThreads; t++)
-      apb_read(hlv_regs_counter_offset(t, counter_key_index(CntDropQueueFull), 0), data, error);
-      wait_cycles(6);
+      foreach (watched_counters[i])
+      apb_read(hlv_regs_counter_offset(t, counter_key_index(watched_counters[i]), 0), data, error);
+      wait_cycles(5);
     end
   join_none
 endtask
+
+int watched_counters[4] = '{CntDropQueueFull, CntTrained, CntDropSuppressed, CntRsnBase + 5};
 
 task automatic run_random(bit sharing, int cycles, bit reset_midway);
   standard_programs(24);
@@ -147,7 +138,7 @@ task automatic run_random(bit sharing, int cycles, bit reset_midway);
   core.domain_pool[1] = '{1, 3};
   core.domain_change_percent = 1;
   start_block(sharing);
-  watch_drops();
+  watch_counters();
   for (int part = 0; part < 4; part++) begin
     wait_cycles(cycles / 4);
     $display("[%0d] %s: part %0d of 4, lookups t0 %0d t1 %0d, predictions t0 %0d t1 %0d", cycle,
@@ -155,13 +146,16 @@ task automatic run_random(bit sharing, int cycles, bit reset_midway);
              core.predicted_seen[0], core.predicted_seen[1]);
     if (reset_midway && part == 1) begin
       $display("[%0d] %s: reset under traffic", cycle, test_name);
-      drop_watch_on = 0;
+      counter_watch_on = 0;
       reset_block(3);
       start_block(sharing);
-      watch_drops();
+      watch_counters();
     end
   end
-  drop_watch_on = 0;
+  counter_watch_on = 0;
+  $display("[%0d] %s: %s", cycle, test_name, model.summary());
+  test_check(model.stat_table_checks[0] > 1000 && model.stat_table_checks[1] > 1000,
+             "fewer than 1000 table outcomes of a thread were compared");
 endtask
 
 // Three same-thread lookups every cycle while the thread trains
@@ -317,7 +311,7 @@ task automatic test_f9();
   apb_read(reg_key(KeyRegId), data, error);
   test_check(!error && data == reg_key(KeyIdValue), "f9: APB read in the first cycle after reset");
   wait_cycles(2);
-  test_check(!found || model.cnt_lo[thread][CntDropProtocol] >= 2,
+  test_check(!found || model.events_now(thread, CntDropProtocol) >= 2,
              "f9: stale writeback and commit not counted as protocol errors by the model");
 
   // Loads of before the reset write back and commit into an empty queue
@@ -335,7 +329,6 @@ task automatic test_f11();
   longint committed_start;
   longint lookups_at_confidence;
   longint predictions_at_confidence;
-  longint loose_start;
   longint window_start;
   bit confident;
   bit [63:0] hot_pc;
@@ -354,14 +347,13 @@ task automatic test_f11();
   // Run the loop and note when the load first predicts
   committed_start = core.commits_sent;
   window_start = cycle;
-  loose_start = model.stat_loose_by_thread[0];
   confident = 0;
   repeat (2000) begin
     @(cycle_end);
     if (!confident && core.predicted_seen[0] > 0) begin
       confident = 1;
-      lookups_at_confidence = model.cnt_lo[0][CntLookups];
-      predictions_at_confidence = model.cnt_lo[0][CntPredictions];
+      lookups_at_confidence = model.events_now(0, CntLookups);
+      predictions_at_confidence = model.events_now(0, CntPredictions);
     end
   end
   $display("[%0d] f11: hot load committed %0d times in %0d cycles, predicted %0d of %0d lookups",
@@ -371,15 +363,18 @@ task automatic test_f11();
              "f11: the hot load did not commit in at least 90% of the cycles");
   test_check(confident, "f11: the hot load was never predicted");
   test_check(
-      confident && model.cnt_lo[0][CntLookups] - lookups_at_confidence ==
-             model.cnt_lo[0][CntPredictions] - predictions_at_confidence,
+      confident && model.events_now(0, CntLookups) - lookups_at_confidence ==
+             model.events_now(0, CntPredictions) - predictions_at_confidence,
       $sformatf(
       "f11: %0d lookups of the hot load went unpredicted after it was first predicted",
-      (model.cnt_lo[0][CntLookups] - lookups_at_confidence) -
-                       (model.cnt_lo[0][CntPredictions] - predictions_at_confidence)
+      (model.events_now(0, CntLookups) - lookups_at_confidence) -
+                       (model.events_now(0, CntPredictions) - predictions_at_confidence)
       ));
-  test_check(model.stat_loose_by_thread[0] == loose_start,
-             "f11: the model could not check every response of the hot load exactly");
+  $display(
+      "[%0d] f11: %0d table outcomes compared, %0d updates shared a lookup's reads, %0d followed the one before",
+      cycle, model.stat_table_checks[0], model.stat_shared_reads[0], model.stat_follows[0]);
+  test_check(model.stat_shared_reads[0] + model.stat_follows[0] > 1000,
+             "f11: the hot load's updates did not train without a read port of their own");
 
   // Every update written: read the counters once training has drained
   drain();
@@ -429,20 +424,16 @@ task automatic f11_reallocation();
   wait_cycles(1200);
   core.lookups_on = 0;
   drain();
-  settle_drops();
-  test_check(model.exact[0] && !model.set_ambiguous[set],
-             "f11: the model lost track of thread 0's table while filling the set");
 
   // Victim of thread 1's allocation by the replacement rule
   victim = -1;
-  for (int w = 0; w < NumWays && victim < 0; w++) if (!model.lines[set][w].valid) victim = w;
+  for (int w = 0; w < NumWays && victim < 0; w++) if (!model.flop_valid[ViewTrain][set][w]) victim = w;
   for (int w = 0; w < NumWays && victim < 0; w++) if (!model.nru[set][w]) victim = w;
   if (victim < 0) victim = 0;
   victim_pc = 0;
   foreach (core.loads[0][i])
-    if (model.lines[set][victim].valid && model.lines[set][victim].owner == 0 && pc_tag(
-            core.loads[0][i].pc
-        ) == model.lines[set][victim].tag)
+    if (model.flop_valid[ViewTrain][set][victim] && model.flop_owner[ViewTrain][set][victim] == 0 &&
+        pc_tag(core.loads[0][i].pc) == model.words[ViewTrain][0][set][victim].tag)
       victim_pc = core.loads[0][i].pc;
   test_check(victim_pc != 0, $sformatf(
              "f11: way %0d of set %0d holds none of thread 0's lines", victim, set));
@@ -523,9 +514,6 @@ task automatic f11_reallocation();
   test_check(responses == outcome.size(), "f11: thread 0 missed a response in the window");
   test_check(last_hit >= 0 && first_miss == last_hit + 1,
              "f11: thread 0's lookups did not go from hit to miss exactly once");
-  settle_drops();
-  test_check(!model.set_ambiguous[set] && model.exact[0] && model.exact[1],
-             "f11: the model could not check the lookups around the reallocation exactly");
 
   // Free thread 0's entries without training
   core.forced_flush_valid[0] = 1;
@@ -555,10 +543,11 @@ task automatic test_protocol_errors();
   start_block(0);
   wait_cycles(4000);
   $display("[%0d] protocol_errors: protocol errors t0 %0d t1 %0d", cycle,
-           model.cnt_lo[0][CntDropProtocol], model.cnt_lo[1][CntDropProtocol]);
+           model.events_now(0, CntDropProtocol), model.events_now(1, CntDropProtocol));
 endtask
 
 task automatic run_test(string name);
+  if ($test$plusargs("watch_counters")) watch_counters();
   case (name)
     "smoke": test_smoke();
     "random_partitioned": run_random(0, 8000, 1);
@@ -574,6 +563,7 @@ task automatic run_test(string name);
       run_ctx_test(name, found);
       if (!found) run_train_test(name, found);
       if (!found) run_lookup_test(name, found);
+      if (!found) run_order_test(name, found);
       if (found) return;
       test_check(0, $sformatf("unknown test %s", name));
       finish_test();

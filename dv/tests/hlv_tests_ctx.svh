@@ -16,7 +16,6 @@ endfunction
 
 task automatic ext_set_mode(bit enable, bit last_value, bit profile, bit sharing);
   set_mode(enable, last_value, profile, sharing);
-  ext_model_mode_change();
 endtask
 
 task automatic ext_counter(int thread, int index, output longint value);
@@ -118,12 +117,11 @@ task automatic ext_wait_walk_idle(int limit, output int waited);
 endtask
 
 task automatic ext_inval(bit [DomainBits-1:0] domain, output longint access_cycle);
-  int caught;
   reg_write(KeyRegInval, 32'(domain));
   access_cycle = cycle - 1;
-  caught = ext_model_inval_in_flight(domain);
-  $display("[%0d] %s: INVAL domain %0d, %0d updates of the domain in flight, %0d of them undone",
-           cycle, test_name, domain, caught, model.inval_undone);
+  $display("[%0d] %s: INVAL domain %0d written in cycle %0d, %0d updates suppressed at their write so far",
+           cycle, test_name, domain, access_cycle,
+           model.stat_suppressed_late[0] + model.stat_suppressed_late[1]);
 endtask
 
 // Registers: reset values, access types, strobes, clamps and every error case
@@ -168,7 +166,6 @@ task automatic test_regs_reset_access();
   // Check CTRL read-write bits, reserved bits and strobes
   foreach (patterns[i]) begin
     reg_write(KeyRegCtrl, patterns[i]);
-    ext_model_mode_change();
     reg_read(KeyRegCtrl, data);
     test_check(data == (patterns[i] & 32'hF), $sformatf(
                "CTRL wrote 0x%08h, reads 0x%08h", patterns[i], data));
@@ -245,8 +242,7 @@ task automatic test_regs_reset_access();
   @(negedge clk_i);
   $assertoff;
   dut.u_ctx.u_counters.counter_q[0][0] = 48'h0000_FFFF_FFFE;
-  model.cnt_lo[0][CntLookups] = 64'h0000_FFFF_FFFE;
-  model.cnt_hi[0][CntLookups] = 64'h0000_FFFF_FFFE;
+  models.load_counter(0, CntLookups, 64'h0000_FFFF_FFFE);
   @(negedge clk_i);
   @(negedge clk_i);
   $asserton;
@@ -492,9 +488,9 @@ task automatic test_mode_last_value_toggle();
     ext_set_mode(1, round == 0, 1, 0);
     core.lookups_on = 1;
     wait_cycles(1500);
-    $display("[%0d] last value: %0d predictions in %s mode, model exact t0 %0d t1 %0d", cycle,
+    $display("[%0d] last value: %0d predictions in %s mode, table outcomes compared t0 %0d t1 %0d", cycle,
              core.predicted_seen[0] + core.predicted_seen[1] - predicted_start,
-             round == 0 ? "last-value" : "last-four", model.exact[0], model.exact[1]);
+             round == 0 ? "last-value" : "last-four", model.stat_table_checks[0], model.stat_table_checks[1]);
     test_check(core.predicted_seen[0] + core.predicted_seen[1] > predicted_start,
                "constant loads stopped predicting after the mode change");
   end
@@ -529,9 +525,9 @@ task automatic test_mode_profile_switch();
   wait_cycles(5000);
   ext_quiesce();
   core.lookups_on = 0;
-  $display("[%0d] profile: model counter of slot 0 at history 0x3ff is %0d, exact %0d", cycle,
-           model.counters[0][0][10'h3FF], model.exact[0]);
-  test_check(model.counters[0][0][10'h3FF] == 31,
+  $display("[%0d] profile: model counter of slot 0 at history 0x3ff is %0d, %0d table outcomes compared", cycle,
+           model.counters[ViewTrain][0][0][10'h3FF], model.stat_table_checks[0]);
+  test_check(model.counters[ViewTrain][0][0][10'h3FF] == 31,
              "setup: the shared counter did not saturate at 31");
 
   // Every load now changes value once: each mispredict takes 3 from the clamped counter
@@ -574,7 +570,6 @@ task automatic test_mode_sharing_round_trip();
   int old_value_predictions;
   int new_value_predictions;
   int pending_reads;
-  int waited;
   ext_monitor_start();
   ext_directed_core();
   start_block(1);
@@ -606,32 +601,33 @@ task automatic test_mode_sharing_round_trip();
   core.lookups_on = 1;
   wait_cycles(300);
 
-  // Partitioned: the walk starts, pc_x takes a new value in thread 0's ways
+  // Partitioned: the line of pc_x in way 2 is cleared, pc_x takes a new value in thread 0's ways
   partition_cycle = cycle;
   ext_set_mode(1, 0, 1, 0);
+  reg_read(KeyRegStatus, status);
+  test_check((status & (reg_key(KeyStatusSharingEffective) | reg_key(KeyStatusWalkBusy))) == 0,
+             $sformatf("STATUS 0x%08h after the partitioned write", status));
   for (int i = 0; i < 20; i++) ext_load(0, 4, pc_x, value_b, pair, 1);
+
+  // Back to shared long after the clear applies at once
   ext_set_mode(1, 0, 1, 1);
+  reg_read(KeyRegStatus, status);
+  test_check((status & reg_key(KeyStatusSharingEffective)) != 0 &&
+             (status & reg_key(KeyStatusSharingPending)) == 0,
+             $sformatf("STATUS 0x%08h after the return to shared", status));
+
+  // Quick change back and forth: the shared write comes two cycles after the partitioned one
   pending_reads = 0;
-  do begin
+  for (int round = 0; round < 3; round++) begin
+    ext_set_mode(1, 0, 1, 0);
+    ext_set_mode(1, 0, 1, 1);
     reg_read(KeyRegStatus, status);
-    if ((status & reg_key(KeyStatusSharingPending)) != 0) pending_reads++;
-    if ((status & reg_key(KeyStatusSharingEffective)) == 0)
-      test_check((status & (reg_key(KeyStatusWalkBusy) | reg_key(KeyStatusWalkPending
-                 ))) != 0 || (status & reg_key(KeyStatusSharingPending)) != 0, $sformatf(
-                 "STATUS 0x%08h: shared mode neither effective nor pending", status));
-    else
-      test_check((status & reg_key(KeyStatusSharingPending)) == 0, $sformatf(
-                 "STATUS 0x%08h: shared mode effective and pending", status));
-    if (pending_reads < 3) ext_load(0, 4, pc_x, value_b, pair, 1);
-  end while ((status & reg_key(
-      KeyStatusSharingEffective
-  )) == 0 && cycle - partition_cycle < 6000);
-  $display(
-      "[%0d] sharing: shared mode effective %0d cycles after the partition write, SHARING_PENDING read 1 %0d times",
-      cycle, cycle - partition_cycle, pending_reads);
-  test_check(pending_reads > 0, "STATUS.SHARING_PENDING never read 1 during the partition walk");
-  test_check((status & reg_key(KeyStatusSharingEffective)) != 0,
-             "shared mode never became effective");
+    if ((status & reg_key(KeyStatusSharingEffective)) != 0) pending_reads++;
+    ext_load(0, 4, pc_x, value_b, pair, 1);
+  end
+  $display("[%0d] sharing: %0d quick returns to shared read as effective four cycles later", cycle,
+           pending_reads);
+  test_check(pending_reads == 3, "a quick return to shared was not effective after the clear");
   for (int i = 0; i < 20; i++) ext_load(0, 4, pc_x, value_b, pair, 2);
 
   // Check that no lookup of pc_x saw the line left in way 2
@@ -678,8 +674,9 @@ task automatic test_mode_sharing_round_trip();
   wait_sharing_effective(1);
   wait_cycles(500);
   ext_set_mode(1, 0, 1, 0);
-  ext_wait_walk_idle(6000, waited);
   wait_cycles(300);
+  $display("[%0d] sharing: %s", cycle, model.summary());
+  test_check(model.stat_partition_lines > 0, "no partition clear found a line outside its half");
 endtask
 
 // Invalidation while lookups and training of the domain continue
@@ -706,16 +703,7 @@ task automatic test_walk_invalidate_under_traffic();
   wait_cycles(2000);
   for (int t = 0; t < NumThreads; t++) counter_read(t, CntDropSuppressed, suppressed_before[t]);
   ext_inval(5, inval_cycle);
-
-  // The model cannot tell when a walk ends, so lookups of the domain stop before the earliest end
-  wait_cycles(240 - int'(cycle - inval_cycle));
-  core.domain_pool[0] = '{6};
-  core.domain_pool[1] = '{7};
-  core.domain_change_percent = 100;
   ext_wait_walk_idle(4000, waited);
-  core.domain_pool[0] = '{5, 6};
-  core.domain_pool[1] = '{5, 7};
-  core.domain_change_percent = 50;
   idle_cycle = cycle;
   wait_cycles(400);
   for (int t = 0; t < NumThreads; t++) counter_read(t, CntDropSuppressed, suppressed_after[t]);
@@ -823,19 +811,16 @@ task automatic test_walk_second_command();
   test_check((data & reg_key(KeyStatusWalkBusy)) != 0 && (data & reg_key(KeyStatusWalkPending
              )) != 0, $sformatf("STATUS 0x%08h with a walk running and commands pending", data));
 
-  // The model cannot tell when a walk ends, so lookups stop before the earliest end
-  wait_cycles(240 - int'(cycle - start));
-  core.lookups_on = 0;
-
   // Wait for the second walk to take over the pending mask
   second_seen = 0;
   while (!second_seen && cycle - start < 4000) begin
     reg_read(KeyRegWalkMaskLo, walk_lo);
     reg_read(KeyRegWalkMaskHi, walk_hi);
-    // The two words are read in different cycles, so each may show either walk
+    // The two words are read in different cycles, so each may show either walk, or the empty
+    // mask of the idle cycle after the first walk ends
     if (walk_lo == 32'h40 && walk_hi == 32'h100) second_seen = 1;
     else
-      test_check(walk_lo inside {32'h20, 32'h40} && walk_hi inside {32'h0, 32'h100}, $sformatf(
+      test_check(walk_lo inside {32'h0, 32'h20, 32'h40} && walk_hi inside {32'h0, 32'h100}, $sformatf(
                  "walk masks 0x%08h 0x%08h between the walks", walk_lo, walk_hi));
   end
   $display("[%0d] walk: second walk running %0d cycles after the first command", cycle,
@@ -851,7 +836,6 @@ task automatic test_walk_second_command();
   ext_wait_walk_idle(4000, waited);
   $display("[%0d] walk: both walks ended %0d cycles after the first command", cycle, cycle - start);
   test_check(cycle - start <= 2 * 2308 + 100, "the two walks took longer than their bound");
-  core.lookups_on = 1;
 
   // Check suppression of the pending domains from the cycle after their command
   foreach (ext_pairs[i]) begin
@@ -907,11 +891,7 @@ task automatic test_walk_domain_reuse();
   ext_inval(12, inval_cycle);
   foreach (core.loads[0][i]) core.loads[0][i].base ^= 64'h0000_FFFF_0000_0000;
 
-  // The model cannot tell when a walk ends, so lookups stop before the earliest end
-  wait_cycles(240 - int'(cycle - inval_cycle));
-  core.lookups_on = 0;
   ext_wait_walk_idle(4000, waited);
-  core.lookups_on = 1;
   idle_cycle = cycle;
   wait_cycles(1200);
   old_predictions = 0;
@@ -1100,9 +1080,9 @@ task automatic test_reset_alone_mid_traffic();
     $display(
         "[%0d] reset %0d: mispredict reports t0 %0d t1 %0d, protocol errors in the model t0 %0d t1 %0d",
         cycle, round, core.mispredicts_seen[0], core.mispredicts_seen[1],
-        model.cnt_lo[0][CntDropProtocol], model.cnt_lo[1][CntDropProtocol]);
+        model.events_now(0, CntDropProtocol), model.events_now(1, CntDropProtocol));
     if (found)
-      test_check(model.cnt_lo[thread][CntDropProtocol] >= 2,
+      test_check(model.events_now(thread, CntDropProtocol) >= 2,
                  "the stale writeback and commit were not counted as protocol errors");
     reg_read(KeyRegStatus, data);
     test_check((data & reg_key(KeyStatusInitBusy)) != 0, $sformatf("STATUS 0x%08h after reset", data
@@ -1119,50 +1099,36 @@ task automatic test_reset_alone_mid_traffic();
   test_check(core.predicted_seen[0] + core.predicted_seen[1] > 0, "no prediction after the resets");
 endtask
 
-// A partitioned write while a return to shared is pending only cancels it
+// Partitioned write while an invalidation walk runs: the clear lands at once and the walk goes on
 task automatic test_mode_partition_during_walk();
   bit [31:0] status;
-  longint first_write;
-  longint second_write;
-  longint idle_cycle;
-  ext_directed_core();
+  longint inval_cycle;
+  longint partition_cycle;
+  int waited;
+  standard_programs(16);
+  core.lookup_percent = 100;
+  core.flush_percent = 0;
+  core.domain_pool[0] = '{3, 4};
+  core.domain_pool[1] = '{3, 5};
+  core.domain_change_percent = 20;
   start_block(1);
-  first_write = cycle;
+  reg_write(KeyRegCaps, 32'h0000_0404);
+  wait_cycles(1500);
+  ext_inval(3, inval_cycle);
+  wait_cycles(100);
+  partition_cycle = cycle;
   set_mode(1, 0, 1, 0);
-  wait_cycles(20);
+  reg_read(KeyRegStatus, status);
+  test_check((status & reg_key(KeyStatusWalkBusy)) != 0 &&
+             (status & reg_key(KeyStatusSharingEffective)) == 0, $sformatf(
+             "STATUS 0x%08h after the partitioned write during the walk", status));
+  ext_wait_walk_idle(4000, waited);
+  $display("[%0d] partition during walk: walk idle %0d cycles after INVAL, %0d after the partitioned write; %s",
+           cycle, cycle - inval_cycle, cycle - partition_cycle, model.summary());
+  test_check(model.stat_partition_lines > 0, "the partition clear found no line outside its half");
+  test_check(model.stat_walk_clears > 0, "the walk cleared no line");
   set_mode(1, 0, 1, 1);
-  wait_cycles(20);
-  reg_read(KeyRegStatus, status);
-  test_check((status & reg_key(KeyStatusSharingPending)) != 0,
-             "return to shared not pending during the partition walk");
-  set_mode(1, 0, 1, 0);
-  second_write = cycle - 1;
-  reg_read(KeyRegStatus, status);
-  test_check((status & reg_key(KeyStatusSharingPending)) == 0,
-             "partitioned write did not cancel the pending return to shared");
-  do begin
-    reg_read(KeyRegStatus, status);
-  end while ((status & (reg_key(
-      KeyStatusWalkBusy
-  ) | reg_key(
-      KeyStatusWalkPending
-  ))) != 0 && cycle - first_write < 6000);
-  idle_cycle = cycle;
-  $display(
-      "[%0d] partition twice: walks idle %0d cycles after the first partition write, %0d after the second",
-      cycle, idle_cycle - first_write, idle_cycle - second_write);
-  test_check(idle_cycle - first_write > 256, $sformatf(
-             "walk idle %0d cycles after the first partition request, which needs a walk of 256 sets",
-             idle_cycle - first_write
-             ));
-  test_check(idle_cycle - first_write < 450, $sformatf(
-             "walk idle only %0d cycles after the first partition request, so a second walk ran",
-             idle_cycle - first_write
-             ));
-  wait_cycles(20);
-  reg_read(KeyRegStatus, status);
-  test_check((status & reg_key(KeyStatusSharingEffective)) == 0,
-             "effective mode left partitioned after the cancelled return to shared");
+  wait_cycles(500);
 endtask
 
 task automatic run_ctx_test(string name, output bit found);

@@ -83,8 +83,7 @@ task automatic ports_before_checks(bit sharing);
   int waited;
   mode = sharing ? "shared" : "partitioned";
 
-  // Bank 1 holds only odd sets, so walk operations there read thread 1's copy and never take a
-  // port of thread 0
+  // Sets of one bank, and one of the next bank
   same_set_pc = PortPcBase + (64'h1 << 20);
   same_bank_pc = PortPcBase + 64'h10;
   other_bank_pc = PortPcBase + 64'h2;

@@ -200,7 +200,7 @@ task automatic test_train_counter_floor_penalty16();
   wait_cycles(5000);
   ext_quiesce();
   core.lookups_on = 0;
-  test_check(model.counters[0][0][10'h3FF] == 31,
+  test_check(model.counters[ViewTrain][0][0][10'h3FF] == 31,
              "setup: the shared counter did not saturate at 31");
 
   // Every load changes value once: 31, 15, then zero for good
@@ -217,10 +217,10 @@ task automatic test_train_counter_floor_penalty16();
     $display("[%0d] floor: load %0d after its change: %s", cycle, i, reason_name(pair.rsp.reason));
   end
   $display("[%0d] floor: %0d of 12 changed loads predicted, %0d expected; model counter %0d",
-           cycle, predicted, expected, model.counters[0][0][10'h3FF]);
+           cycle, predicted, expected, model.counters[ViewTrain][0][0][10'h3FF]);
   test_check(predicted == expected, $sformatf(
              "%0d changed loads predicted, %0d expected", predicted, expected));
-  test_check(model.counters[0][0][10'h3FF] == 0, "model counter not at the floor");
+  test_check(model.counters[ViewTrain][0][0][10'h3FF] == 0, "model counter not at the floor");
 endtask
 
 // A thread's 32 entries committed at two per cycle

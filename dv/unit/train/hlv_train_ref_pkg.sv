@@ -8,9 +8,11 @@ package hlv_train_ref_pkg;
 
   localparam int unsigned RefSets = 256;
   localparam int unsigned RefCounters = 1 << HistBits;
+  localparam int unsigned HeldBatches = 2;
 
   // Outcome of one update
   typedef enum int unsigned {
+    OutcomeNone,
     OutcomeWritten,
     OutcomeAllocated,
     OutcomeStale,
@@ -35,17 +37,47 @@ package hlv_train_ref_pkg;
     hlv_counter_row_t data;
   } ref_counter_write_t;
 
+  // Update issued by one thread lane
+  typedef struct {
+    bit valid;
+    hlv_train_entry_t entry;
+    hlv_mode_t mode;
+  } ref_update_t;
+
+  // Decision of one update
+  typedef struct {
+    ref_outcome_e outcome;
+    int way;
+    bit victim;
+    bit write;
+    bit allocate;
+    ref_counter_write_t counters[NumSlots];
+  } ref_result_t;
+
+  // Victim chosen by a thread in one issue cycle
+  typedef struct {
+    bit valid;
+    int unsigned set;
+    int unsigned way;
+  } ref_victim_t;
+
   class hlv_train_ref;
-    hlv_meta_t meta[RefSets][NumWays];
-    hlv_values_t values[RefSets][NumWays];
-    bit [CounterBits-1:0] counter[NumThreads][NumSlots][RefCounters];
+    // Per-thread copies of the meta and value words
+    hlv_meta_t meta[NumThreads][RefSets][NumWays];
+    hlv_values_t values[NumThreads][RefSets][NumWays];
+    bit filled[NumThreads][RefSets][NumWays];
+    // Line flops and NRU bits
+    bit valid[RefSets][NumWays];
+    bit owner[RefSets][NumWays];
     bit nru[RefSets][NumWays];
+    bit [CounterBits-1:0] counter[NumThreads][NumSlots][RefCounters];
     ref_events_t events[NumThreads];
-    int unsigned occupancy[NumThreads];
+    bit favourite;
+    ref_victim_t held[NumThreads][HeldBatches];
     int unsigned multiple_matches;
-    // Stale or refused updates that were also suppressed, counted either way
-    int unsigned ambiguous_stale[NumThreads];
-    int unsigned ambiguous_refusal[NumThreads];
+    int unsigned same_cycle_pairs;
+    int unsigned held_exclusions;
+    int unsigned partition_clears;
 
     function new();
       clear();
@@ -55,9 +87,14 @@ package hlv_train_ref_pkg;
     function void clear();
       for (int set = 0; set < RefSets; set++) begin
         for (int way = 0; way < NumWays; way++) begin
-          meta[set][way] = '0;
-          values[set][way] = '0;
-          nru[set][way] = 1'b0;
+          for (int thread = 0; thread < NumThreads; thread++) begin
+            meta[thread][set][way]   = '0;
+            values[thread][set][way] = '0;
+            filled[thread][set][way] = 1'b0;
+          end
+          valid[set][way] = 1'b0;
+          owner[set][way] = 1'b0;
+          nru[set][way]   = 1'b0;
         end
       end
       for (int thread = 0; thread < NumThreads; thread++) begin
@@ -67,11 +104,13 @@ package hlv_train_ref_pkg;
           end
         end
         events[thread] = '{default: 0};
-        occupancy[thread] = 0;
-        ambiguous_stale[thread] = 0;
-        ambiguous_refusal[thread] = 0;
+        for (int batch = 0; batch < HeldBatches; batch++) held[thread][batch] = '{default: 0};
       end
+      favourite = 1'b0;
       multiple_matches = 0;
+      same_cycle_pairs = 0;
+      held_exclusions = 0;
+      partition_clears = 0;
     endfunction
 
     static function bit [NumWays-1:0] allowed_ways(bit thread, hlv_sharing_e sharing);
@@ -85,6 +124,19 @@ package hlv_train_ref_pkg;
 
     static function int unsigned counter_penalty(hlv_profile_e profile);
       return (profile == ProfileFiveBit) ? 16 : 3;
+    endfunction
+
+    function bit owns(bit thread, int unsigned set, int unsigned way);
+      return valid[set][way] && owner[set][way] == thread;
+    endfunction
+
+    function int unsigned occupancy(bit thread);
+      int unsigned count;
+      count = 0;
+      for (int set = 0; set < RefSets; set++) begin
+        for (int way = 0; way < NumWays; way++) if (owns(thread, set, way)) count++;
+      end
+      return count;
     endfunction
 
     // Pack one counter row as the arrays hold it
@@ -102,9 +154,10 @@ package hlv_train_ref_pkg;
       found = -1;
       for (int way = 0; way < NumWays; way++) begin
         hlv_meta_t line;
-        line = meta[entry.set][way];
-        if (allowed[way] && line.valid && line.owner == thread && line.domain == entry.domain &&
-            line.tag == entry.tag) begin
+        line = meta[thread][entry.set][way];
+        if (allowed[way] && owns(
+                thread, entry.set, way
+            ) && line.domain == entry.domain && line.tag == entry.tag) begin
           if (found < 0) found = way;
           else multiple_matches++;
         end
@@ -127,43 +180,42 @@ package hlv_train_ref_pkg;
       end
     endfunction
 
-    // Choose a victim, or -1 when the allocation is refused
-    function int choose_victim(bit thread, int unsigned set, hlv_mode_t mode);
-      bit [NumWays-1:0] candidates;
-      int unsigned held;
-      held = 0;
-      for (int way = 0; way < NumWays; way++) begin
-        if (meta[set][way].valid && meta[set][way].owner == thread) held++;
-      end
-      if (mode.sharing == SharingPartitioned) begin
-        candidates = allowed_ways(thread, SharingPartitioned);
-      end else if (held < mode.cap[thread]) begin
-        candidates = 4'b1111;
-      end else begin
-        candidates = '0;
-        for (int way = 0; way < NumWays; way++) begin
-          candidates[way] = meta[set][way].valid && meta[set][way].owner == thread;
-        end
-      end
-      if (candidates == '0) return -1;
-      for (int way = 0; way < NumWays; way++) begin
-        if (candidates[way] && !meta[set][way].valid) return way;
-      end
-      for (int way = 0; way < NumWays; way++) begin
-        if (candidates[way] && !nru[set][way]) return way;
-      end
-      for (int way = 0; way < NumWays; way++) begin
-        if (candidates[way]) return way;
-      end
+    // Candidate ways before held victims are removed
+    function bit [NumWays-1:0] candidates(bit thread, int unsigned set, hlv_mode_t mode);
+      bit [NumWays-1:0] ways;
+      int unsigned held_lines;
+      held_lines = 0;
+      for (int way = 0; way < NumWays; way++) if (owns(thread, set, way)) held_lines++;
+      if (mode.sharing == SharingPartitioned) return allowed_ways(thread, SharingPartitioned);
+      if (held_lines < mode.cap[thread]) return 4'b1111;
+      ways = '0;
+      for (int way = 0; way < NumWays; way++) ways[way] = owns(thread, set, way);
+      return ways;
+    endfunction
+
+    // Victim among the candidates, or -1 when none is left
+    function int pick_victim(int unsigned set, bit [NumWays-1:0] ways);
+      for (int way = 0; way < NumWays; way++) if (ways[way] && !valid[set][way]) return way;
+      for (int way = 0; way < NumWays; way++) if (ways[way] && !nru[set][way]) return way;
+      for (int way = 0; way < NumWays; way++) if (ways[way]) return way;
       return -1;
     endfunction
 
-    // Apply one update in issue order
-    function ref_outcome_e apply_update(bit thread, hlv_train_entry_t entry, hlv_mode_t mode,
-                                        bit suppressed,
-                                        output ref_counter_write_t writes[NumSlots]);
-      bit [NumWays-1:0] allowed;
-      int way;
+    // Ways that the other thread chose in the two previous issue cycles
+    function bit [NumWays-1:0] held_by_other(bit thread, int unsigned set);
+      bit [NumWays-1:0] ways;
+      ways = '0;
+      for (int batch = 0; batch < HeldBatches; batch++) begin
+        ref_victim_t victim;
+        victim = held[!thread][batch];
+        if (victim.valid && victim.set == set) ways[victim.way] = 1'b1;
+      end
+      return ways;
+    endfunction
+
+    // Train an existing line of the own copy
+    function void train_line(bit thread, hlv_train_entry_t entry, hlv_mode_t mode, int way,
+                             ref ref_counter_write_t writes[NumSlots]);
       hlv_meta_t line;
       hlv_values_t line_values;
       int unsigned count;
@@ -173,68 +225,11 @@ package hlv_train_ref_pkg;
       bit [NumSlots-1:0] matched;
       bit [HistBits-1:0] shifted[NumSlots];
 
-      for (int slot = 0; slot < NumSlots; slot++) writes[slot] = '{default: 0};
-      allowed = allowed_ways(thread, mode.sharing);
-
-      // Resolve the target line
-      if (entry.hit) begin
-        way  = entry.way;
-        line = meta[entry.set][way];
-        if (!(allowed[way] && line.valid && line.gen == entry.gen && line.owner == thread &&
-              line.domain == entry.domain && line.tag == entry.tag)) begin
-          events[thread].stale++;
-          if (suppressed) ambiguous_stale[thread]++;
-          return OutcomeStale;
-        end
-      end else begin
-        way = find_line(thread, entry, allowed);
-      end
-
-      // Allocate a new line
-      if (way < 0) begin
-        way = choose_victim(thread, entry.set, mode);
-        if (way < 0) begin
-          events[thread].refusal++;
-          if (suppressed) ambiguous_refusal[thread]++;
-          return OutcomeRefused;
-        end
-        touch(entry.set, way, allowed);
-        if (suppressed) begin
-          events[thread].suppressed++;
-          return OutcomeSuppressed;
-        end
-        line = meta[entry.set][way];
-        if (line.valid) occupancy[line.owner]--;
-        occupancy[thread]++;
-        line.valid = 1'b1;
-        line.owner = thread;
-        line.domain = entry.domain;
-        line.tag = entry.tag;
-        line.gen = line.gen + 1'b1;
-        line.count_m1 = '0;
-        line.hist = '0;
-        meta[entry.set][way] = line;
-        line_values = values[entry.set][way];
-        line_values[0] = entry.value;
-        values[entry.set][way] = line_values;
-        events[thread].allocation++;
-        events[thread].written++;
-        return OutcomeAllocated;
-      end
-
-      // Update an existing line
-      touch(entry.set, way, allowed);
-      if (suppressed) begin
-        events[thread].suppressed++;
-        return OutcomeSuppressed;
-      end
-      line = meta[entry.set][way];
-      line_values = values[entry.set][way];
+      line = meta[thread][entry.set][way];
+      line_values = values[thread][entry.set][way];
       count = line.count_m1 + 1;
       maximum = counter_max(mode.profile);
       penalty = counter_penalty(mode.profile);
-      compared = '0;
-      matched = '0;
       for (int slot = 0; slot < NumSlots; slot++) begin
         compared[slot] = (slot < count) && (!mode.last_value || slot == 0);
         matched[slot]  = compared[slot] && (line_values[slot] == entry.value);
@@ -259,8 +254,7 @@ package hlv_train_ref_pkg;
 
       // Insert the value
       if (mode.last_value) begin
-        line.hist[0] = shifted[0];
-        for (int slot = 1; slot < NumSlots; slot++) line.hist[slot] = shifted[slot];
+        for (int slot = 0; slot < NumSlots; slot++) line.hist[slot] = shifted[slot];
         if (!matched[0]) begin
           line_values[0] = entry.value;
           line.hist[0]   = '0;
@@ -276,25 +270,173 @@ package hlv_train_ref_pkg;
       end else begin
         for (int slot = 0; slot < NumSlots; slot++) line.hist[slot] = shifted[slot];
       end
-      meta[entry.set][way]   = line;
-      values[entry.set][way] = line_values;
-
+      meta[thread][entry.set][way]   = line;
+      values[thread][entry.set][way] = line_values;
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (writes[slot].valid) writes[slot].data = counter_row(thread, slot, writes[slot].row);
       end
-      events[thread].written++;
-      return OutcomeWritten;
     endfunction
 
-    // Apply one walk operation
-    function void apply_walk(int unsigned set, bit partition, bit [NumDomains-1:0] domains);
-      for (int way = 0; way < NumWays; way++) begin
-        hlv_meta_t line;
-        line = meta[set][way];
-        if (line.valid && (domains[line.domain] || (partition && (way / 2) != line.owner))) begin
-          line.valid = 1'b0;
-          occupancy[line.owner]--;
-          meta[set][way] = line;
+    // Write a new line into the own copy
+    function void write_new_line(bit thread, hlv_train_entry_t entry, int way);
+      hlv_meta_t   line;
+      hlv_values_t line_values;
+      line = meta[thread][entry.set][way];
+      line.domain = entry.domain;
+      line.tag = entry.tag;
+      line.gen = line.gen + 1'b1;
+      line.count_m1 = '0;
+      line.hist = '0;
+      meta[thread][entry.set][way] = line;
+      line_values = values[thread][entry.set][way];
+      line_values[0] = entry.value;
+      values[thread][entry.set][way] = line_values;
+      filled[thread][entry.set][way] = 1'b1;
+    endfunction
+
+    // Apply the operations issued in one cycle. Every decision reads the state left by the
+    // earlier cycles, then the writes, touches and flop changes of the cycle are applied
+    // together. suppress is the mask in the cycle of the updates' stage 2.
+    function void apply_cycle(
+        ref_update_t updates[NumThreads], bit walk_valid, int unsigned walk_set,
+        bit [NumDomains-1:0] walk_domains, bit [NumDomains-1:0] suppress,
+        output ref_result_t results[NumThreads], output bit [NumWays-1:0] walk_clear);
+      bit asks[NumThreads];
+      bit [NumWays-1:0] ways[NumThreads];
+      ref_victim_t chosen[NumThreads];
+      bit pair;
+
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        results[thread].outcome = OutcomeNone;
+        results[thread].way = -1;
+        results[thread].victim = 1'b0;
+        results[thread].write = 1'b0;
+        results[thread].allocate = 1'b0;
+        for (int slot = 0; slot < NumSlots; slot++) results[thread].counters[slot] = '{default: 0};
+        asks[thread]   = 1'b0;
+        chosen[thread] = '{default: 0};
+      end
+
+      // Walk clears from the state before this cycle
+      walk_clear = '0;
+      if (walk_valid) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (valid[walk_set][way] && walk_domains[meta[owner[walk_set][way]][walk_set][way].domain])
+            walk_clear[way] = 1'b1;
+        end
+      end
+
+      // Resolve the target lines
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        hlv_train_entry_t entry;
+        bit [NumWays-1:0] allowed;
+        if (!updates[thread].valid) continue;
+        entry   = updates[thread].entry;
+        allowed = allowed_ways(thread, updates[thread].mode.sharing);
+        if (entry.hit) begin
+          hlv_meta_t line;
+          line = meta[thread][entry.set][entry.way];
+          if (allowed[entry.way] && owns(
+                  thread, entry.set, entry.way
+              ) && line.gen == entry.gen && line.domain == entry.domain &&
+                  line.tag == entry.tag) begin
+            results[thread].way = entry.way;
+          end else begin
+            results[thread].outcome = OutcomeStale;
+          end
+        end else begin
+          results[thread].way = find_line(thread, entry, allowed);
+          asks[thread] = results[thread].way < 0;
+        end
+        if (asks[thread]) begin
+          ways[thread] = candidates(thread, entry.set, updates[thread].mode);
+          if ((ways[thread] & held_by_other(thread, entry.set)) != '0) held_exclusions++;
+          ways[thread] &= ~held_by_other(thread, entry.set);
+        end
+      end
+
+      // Victims, the favourite first when both ask in one set
+      pair = asks[0] && asks[1] && updates[0].entry.set == updates[1].entry.set;
+      for (int order = 0; order < NumThreads; order++) begin
+        bit thread;
+        int victim;
+        thread = pair ? (order == 0 ? favourite : !favourite) : order[0];
+        if (!asks[thread]) continue;
+        if (pair && order == 1 && chosen[!thread].valid) ways[thread][chosen[!thread].way] = 1'b0;
+        victim = pick_victim(updates[thread].entry.set, ways[thread]);
+        if (victim < 0) begin
+          results[thread].outcome = OutcomeRefused;
+        end else begin
+          results[thread].way = victim;
+          results[thread].victim = 1'b1;
+          chosen[thread] = '{valid: 1'b1, set: updates[thread].entry.set, way: victim};
+        end
+      end
+      if (pair) begin
+        favourite = !favourite;
+        same_cycle_pairs++;
+      end
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        held[thread][1] = held[thread][0];
+        held[thread][0] = chosen[thread];
+      end
+
+      // Touches, thread 0 first, also for updates that are then suppressed
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (!updates[thread].valid || results[thread].outcome != OutcomeNone) continue;
+        touch(updates[thread].entry.set, results[thread].way, allowed_ways(
+              thread, updates[thread].mode.sharing));
+      end
+
+      // Suppression at stage 2, then the writes into each thread's own copy
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        hlv_train_entry_t entry;
+        entry = updates[thread].entry;
+        if (!updates[thread].valid) continue;
+        if (results[thread].outcome == OutcomeStale) begin
+          events[thread].stale++;
+          continue;
+        end
+        if (results[thread].outcome == OutcomeRefused) begin
+          events[thread].refusal++;
+          continue;
+        end
+        if (suppress[entry.domain]) begin
+          results[thread].outcome = OutcomeSuppressed;
+          events[thread].suppressed++;
+          continue;
+        end
+        results[thread].write = 1'b1;
+        events[thread].written++;
+        if (results[thread].victim) begin
+          write_new_line(thread, entry, results[thread].way);
+          results[thread].outcome  = OutcomeAllocated;
+          results[thread].allocate = 1'b1;
+          events[thread].allocation++;
+        end else begin
+          train_line(thread, entry, updates[thread].mode, results[thread].way,
+                     results[thread].counters);
+          results[thread].outcome = OutcomeWritten;
+        end
+      end
+
+      // Flop changes: walk clears, then allocations
+      if (walk_valid) begin
+        for (int way = 0; way < NumWays; way++) if (walk_clear[way]) valid[walk_set][way] = 1'b0;
+      end
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (!results[thread].allocate) continue;
+        valid[updates[thread].entry.set][results[thread].way] = 1'b1;
+        owner[updates[thread].entry.set][results[thread].way] = thread;
+      end
+    endfunction
+
+    // Clear every line outside its owner's half
+    function void partition_clear();
+      partition_clears++;
+      for (int set = 0; set < RefSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (valid[set][way] && owner[set][way] != way / 2) valid[set][way] = 1'b0;
         end
       end
     endfunction
@@ -309,9 +451,10 @@ package hlv_train_ref_pkg;
       gen = '0;
       for (int candidate = 0; candidate < NumWays; candidate++) begin
         hlv_meta_t line;
-        line = meta[set][candidate];
-        if (allowed[candidate] && line.valid && line.owner == thread && line.domain == domain &&
-            line.tag == tag) begin
+        line = meta[thread][set][candidate];
+        if (allowed[candidate] && owns(
+                thread, set, candidate
+            ) && line.domain == domain && line.tag == tag) begin
           way = candidate;
           gen = line.gen;
           return 1'b1;

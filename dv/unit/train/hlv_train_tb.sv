@@ -20,7 +20,7 @@ module hlv_train_tb;
   localparam int unsigned WalkWait = Cfg.WalkWait;
   localparam int unsigned InitCycles = CounterRows;
   localparam int unsigned OccupancyBits = $clog2(NumWays * NumSets + 1);
-  localparam longint GlobalCycleLimit = 400000;
+  localparam longint GlobalCycleLimit = 600000;
   localparam int unsigned DrainLimit = 4000;
   localparam int unsigned MaxMessages = 12;
 
@@ -32,7 +32,10 @@ module hlv_train_tb;
   always #5 clk = ~clk;
 
   // Unit ports
+  // Tests write the mode and the environment releases a held return to shared mode
+  /* verilator lint_off MULTIDRIVEN */
   hlv_mode_t mode;
+  /* verilator lint_on MULTIDRIVEN */
   logic init_busy;
   logic [NumDomains-1:0] suppress;
   hlv_train_push_t [NumCommitPorts-1:0] push;
@@ -42,16 +45,20 @@ module hlv_train_tb;
   hlv_lane_value_read_t [NumLanes-1:0] lane_value_read;
   hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data;
   hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data;
-  hlv_hb_write_t [NumHalfBanks-1:0] table_write;
+  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
   logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en;
   logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row;
   hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data;
   hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write;
+  logic [NumLanes-1:0][MaxSetBits-1:0] lane_flags_set;
+  hlv_line_flags_t [NumLanes-1:0] lane_flags;
+  hlv_line_change_t [NumLanes-1:0] line_change;
   hlv_victim_req_t [NumThreads-1:0] victim_req;
   hlv_victim_rsp_t [NumThreads-1:0] victim_rsp;
   hlv_nru_touch_t [NumThreads-1:0] nru_touch;
-  logic [NumThreads-1:0] occupancy_add;
-  logic [NumThreads-1:0][2:0] occupancy_sub;
+  logic [NumLookupPorts-1:0][MaxSetBits-1:0] lookup_flags_set;
+  hlv_line_flags_t [NumLookupPorts-1:0] lookup_flags;
+  logic partition_clear;
   logic [NumThreads-1:0][OccupancyBits-1:0] occupancy;
   hlv_walk_req_t walk_req;
   logic walk_issue;
@@ -78,11 +85,12 @@ module hlv_train_tb;
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data),
       .counter_write_o  (counter_write),
+      .lane_flags_set_o (lane_flags_set),
+      .lane_flags_i     (lane_flags),
+      .line_change_o    (line_change),
       .victim_req_o     (victim_req),
       .victim_rsp_i     (victim_rsp),
       .nru_touch_o      (nru_touch),
-      .occupancy_add_o  (occupancy_add),
-      .occupancy_sub_o  (occupancy_sub),
       .walk_req_i       (walk_req),
       .walk_issue_o     (walk_issue),
       .walk_busy_o      (walk_busy),
@@ -92,14 +100,18 @@ module hlv_train_tb;
   hlv_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .victim_req_i   (victim_req),
-      .victim_rsp_o   (victim_rsp),
-      .nru_touch_i    (nru_touch),
-      .occupancy_add_i(occupancy_add),
-      .occupancy_sub_i(occupancy_sub),
-      .occupancy_o    (occupancy)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .lookup_flags_set_i(lookup_flags_set),
+      .lookup_flags_o    (lookup_flags),
+      .lane_flags_set_i  (lane_flags_set),
+      .lane_flags_o      (lane_flags),
+      .line_change_i     (line_change),
+      .partition_clear_i (partition_clear),
+      .victim_req_i      (victim_req),
+      .victim_rsp_o      (victim_rsp),
+      .nru_touch_i       (nru_touch),
+      .occupancy_o       (occupancy)
   );
 
   // Bookkeeping types
@@ -121,11 +133,15 @@ module hlv_train_tb;
     int unsigned bank;
     int unsigned row;
     bit [1:0] halves;
-    bit copy;
-    bit partition;
     bit [NumDomains-1:0] domains;
     longint push_cycle;
     longint grant_cycle;
+    // Decision of the reference, filled in stage 2
+    ref_outcome_e outcome;
+    int way;
+    bit write;
+    bit allocate;
+    bit [NumWays-1:0] clear;
   } operation_t;
 
   function automatic operation_t empty_operation();
@@ -140,18 +156,23 @@ module hlv_train_tb;
     operation.bank = 0;
     operation.row = 0;
     operation.halves = '0;
-    operation.copy = 1'b0;
-    operation.partition = 1'b0;
     operation.domains = '0;
     operation.push_cycle = 0;
     operation.grant_cycle = 0;
+    operation.outcome = OutcomeNone;
+    operation.way = -1;
+    operation.write = 1'b0;
+    operation.allocate = 1'b0;
+    operation.clear = '0;
     return operation;
   endfunction
 
   typedef struct {
+    bit copy;
     int unsigned set;
-    hlv_meta_t   meta[NumWays];
+    hlv_meta_t meta[NumWays];
     hlv_values_t values[NumWays];
+    bit filled[NumWays];
   } snapshot_t;
 
   typedef struct {
@@ -160,10 +181,15 @@ module hlv_train_tb;
     hlv_counter_row_t data;
   } counter_expect_t;
 
-  // Environment arrays, one copy each because both read copies are written together
-  hlv_meta_t meta_array[NumHalfBanks][WaysPerHalf][MetaRows];
-  hlv_values_t value_array[NumHalfBanks][ValueRows];
+  // Environment arrays, one meta and value copy per thread
+  hlv_meta_t meta_array[NumReadCopies][NumHalfBanks][WaysPerHalf][MetaRows];
+  hlv_values_t value_array[NumReadCopies][NumHalfBanks][ValueRows];
   hlv_counter_row_t counter_array[NumThreads][NumSlots][CounterRows];
+
+  // Line flops as they have landed, for the read ports and the occupancy
+  bit landed_valid[NumSets][NumWays];
+  bit landed_owner[NumSets][NumWays];
+  int unsigned landed_count[NumThreads];
 
   // Reference and bookkeeping
   hlv_train_ref model;
@@ -179,15 +205,22 @@ module hlv_train_tb;
   longint cycle;
   int unsigned table_write_cycles;
   longint last_suppress;
+  int unsigned flag_checks;
 
   // Test controls
   int unsigned busy_percent;
   bit [NumLanes-1:0] withhold;
   bit withhold_urgent;
+  int walk_hold_set;
   bit check_latency_one;
   bit check_exact_request;
-  bit favourite;
   bit [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_busy;
+  int sweep_set;
+
+  // Mode changes and the partition clear
+  longint clear_cycle;
+  bit share_pending;
+  hlv_mode_t pending_mode;
 
   // In-flight suppression hook
   int unsigned arm_requests;
@@ -208,15 +241,12 @@ module hlv_train_tb;
   bit walk_active;
   bit walk_issued_all;
   int unsigned walk_set;
-  bit walk_partition;
+  longint walk_last_issue;
   bit [NumDomains-1:0] walk_domains;
-  bit pend_valid;
-  bit pend_partition;
   bit [NumDomains-1:0] pend_domains;
   bit [NumDomains-1:0] test_suppress;
   bit [NumDomains-1:0] arm_suppress;
   bit walk_command;
-  bit walk_command_partition;
   bit [NumDomains-1:0] walk_command_domains;
   int forbidden_set;
   int unsigned init_row;
@@ -265,12 +295,14 @@ module hlv_train_tb;
     return thread ? 2'b10 : 2'b01;
   endfunction
 
-  // An update right behind one of the same line takes that line and reads nothing. When
-  // it needs a half that the previous update did not read, either choice is accepted.
+  // An update right behind one of the same line and lookup outcome takes that line and
+  // reads nothing. When it needs a half that the previous update did not read, either
+  // choice is accepted.
   function automatic bit same_line_behind(bit thread, hlv_train_entry_t entry);
     return previous_issue[thread] == cycle - 1 && previous_entry[thread].set == entry.set &&
         previous_entry[thread].tag == entry.tag &&
-        previous_entry[thread].domain == entry.domain && previous_sharing[thread] == mode.sharing;
+        previous_entry[thread].domain == entry.domain && previous_sharing[thread] == mode.sharing &&
+        previous_entry[thread].hit == entry.hit && (!entry.hit || previous_entry[thread].way == entry.way);
   endfunction
 
   function automatic bit update_reads(bit thread, hlv_train_entry_t entry);
@@ -283,47 +315,46 @@ module hlv_train_tb;
     return same_line_behind(thread, entry) && (previous_halves[thread] & needed) != needed;
   endfunction
 
-  // Arbiter with lookups modelled as busy read ports
+  // Arbiter with lookups modelled as busy read ports of each copy
   function automatic logic [NumLanes-1:0] arbitrate(
       hlv_lane_req_t [NumLanes-1:0] requests, bit [NumReadCopies-1:0][NumHalfBanks-1:0] busy,
-      bit [NumLanes-1:0] held, bit held_urgent, bit first);
+      bit [NumLanes-1:0] held, bit held_urgent, bit walk_held);
     logic [NumLanes-1:0] grants;
-    bit [NumReadCopies-1:0][NumHalfBanks-1:0] read_taken;
-    bit [NumHalfBanks-1:0] slot_taken;
-    int unsigned step_lane[7];
-    bit step_urgent[7];
+    bit [NumReadCopies-1:0][NumHalfBanks-1:0] taken;
+    int unsigned step_lane[6];
+    bit step_urgent[6];
     grants = '0;
-    read_taken = '0;
-    slot_taken = '0;
-    step_lane = '{WalkLane, 32'(first), 32'(!first), 0, 32'(first), 32'(!first), WalkLane};
-    step_urgent = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
-    for (int step = 0; step < 7; step++) begin
+    taken = '0;
+    step_lane = '{WalkLane, 0, 1, 0, 1, WalkLane};
+    step_urgent = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
+    for (int step = 0; step < 6; step++) begin
       int unsigned lane;
       bit fits;
-      if (step == 3) begin
-        // Lookups take their ports between urgent and other lane requests
-        read_taken = read_taken | busy;
-        continue;
-      end
+      // Lookups take their ports between urgent and other lane requests
+      if (step == 3) taken = taken | busy;
       lane = step_lane[step];
       if (!requests[lane].valid || requests[lane].urgent != step_urgent[step]) continue;
       if (held[lane] && (held_urgent || !step_urgent[step])) continue;
+      if (lane == WalkLane && walk_held) continue;
       fits = 1'b1;
-      for (int half = 0; half < 2; half++) begin
-        int unsigned hb;
-        hb = 2 * requests[lane].bank + half;
-        if (requests[lane].halves[half] &&
-            ((requests[lane].read && read_taken[requests[lane].copy][hb]) || slot_taken[hb]))
-          fits = 1'b0;
+      for (int copy = 0; copy < NumReadCopies; copy++) begin
+        for (int half = 0; half < 2; half++) begin
+          int unsigned hb;
+          hb = 2 * requests[lane].bank + half;
+          if ((lane == WalkLane || (requests[lane].read && copy == lane)) &&
+              requests[lane].halves[half] && taken[copy][hb])
+            fits = 1'b0;
+        end
       end
       if (!fits) continue;
       grants[lane] = 1'b1;
-      for (int half = 0; half < 2; half++) begin
-        int unsigned hb;
-        hb = 2 * requests[lane].bank + half;
-        if (requests[lane].halves[half]) begin
-          if (requests[lane].read) read_taken[requests[lane].copy][hb] = 1'b1;
-          slot_taken[hb] = 1'b1;
+      for (int copy = 0; copy < NumReadCopies; copy++) begin
+        for (int half = 0; half < 2; half++) begin
+          int unsigned hb;
+          hb = 2 * requests[lane].bank + half;
+          if ((lane == WalkLane || (requests[lane].read && copy == lane)) &&
+              requests[lane].halves[half])
+            taken[copy][hb] = 1'b1;
         end
       end
     end
@@ -336,7 +367,9 @@ module hlv_train_tb;
   always_comb begin
     lane_grant = '0;
     if (!init_busy && rst_n)
-      lane_grant = arbitrate(lane_req, lookup_busy, withhold, withhold_urgent, favourite);
+      lane_grant = arbitrate(
+        lane_req, lookup_busy, withhold, withhold_urgent, walk_hold_set == int'(walk_set)
+      );
   end
 
   // Walk request
@@ -344,7 +377,6 @@ module hlv_train_tb;
     walk_req = '0;
     walk_req.valid = walk_active && !walk_issued_all;
     walk_req.set = walk_set[MaxSetBits-1:0];
-    walk_req.partition = walk_partition;
     walk_req.domains = walk_domains;
   end
 
@@ -511,7 +543,6 @@ module hlv_train_tb;
         previous_entry[thread] = head.entry;
         previous_sharing[thread] = mode.sharing;
         previous_halves[thread] = lane_req[thread].halves;
-        operation.copy = thread;
         operation.push_cycle = head.push_cycle;
         operation.grant_cycle = cycle;
         pipe[thread][0] = operation;
@@ -546,84 +577,85 @@ module hlv_train_tb;
     end
   endtask
 
-  // Apply the operations that reach S2 to the reference
+  // Apply the operations that reach S2 to the reference, one issue cycle at a time
   task automatic apply_stage_two();
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      operation_t operation;
-      operation = pipe[lane][2];
-      if (!operation.valid) continue;
-      if (operation.walk) begin
-        model.apply_walk(operation.set, operation.partition, operation.domains);
-      end else begin
-        ref_counter_write_t writes[NumSlots];
-        ref_outcome_e outcome;
-        outcome = model.apply_update(
-            operation.thread,
-            operation.entry,
-            operation.mode,
-            suppress[operation.entry.domain],
-            writes
-        );
-        for (int slot = 0; slot < NumSlots; slot++) begin
-          counter_expect_t expect_write;
-          expect_write.valid = writes[slot].valid;
-          expect_write.row = writes[slot].row;
-          expect_write.data = writes[slot].data;
-          counter_due[cycle+2][operation.thread][slot] = expect_write;
-        end
-      end
+    ref_update_t updates[NumThreads];
+    ref_result_t results[NumThreads];
+    bit [NumWays-1:0] walk_clear;
+    operation_t walk;
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      updates[thread].valid = pipe[thread][2].valid;
+      updates[thread].entry = pipe[thread][2].entry;
+      updates[thread].mode  = pipe[thread][2].mode;
     end
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    walk = pipe[WalkLane][2];
+    model.apply_cycle(updates, walk.valid, walk.set, walk.domains, suppress, results, walk_clear);
+    pipe[WalkLane][2].clear = walk_clear;
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
       snapshot_t snapshot;
-      if (!pipe[lane][2].valid) continue;
-      snapshot.set = pipe[lane][2].set;
+      if (!pipe[thread][2].valid) continue;
+      pipe[thread][2].outcome  = results[thread].outcome;
+      pipe[thread][2].way      = results[thread].way;
+      pipe[thread][2].write    = results[thread].write;
+      pipe[thread][2].allocate = results[thread].allocate;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        counter_expect_t expect_write;
+        expect_write.valid = results[thread].counters[slot].valid;
+        expect_write.row = results[thread].counters[slot].row;
+        expect_write.data = results[thread].counters[slot].data;
+        counter_due[cycle+2][thread][slot] = expect_write;
+      end
+      if (!results[thread].write) continue;
+      snapshot.copy = thread[0];
+      snapshot.set  = pipe[thread][2].set;
       for (int way = 0; way < NumWays; way++) begin
-        snapshot.meta[way]   = model.meta[snapshot.set][way];
-        snapshot.values[way] = model.values[snapshot.set][way];
+        snapshot.meta[way]   = model.meta[thread][snapshot.set][way];
+        snapshot.values[way] = model.values[thread][snapshot.set][way];
+        snapshot.filled[way] = model.filled[thread][snapshot.set][way];
       end
       snapshot_due.push_back(snapshot);
       snapshot_cycle.push_back(cycle + 1);
     end
   endtask
 
-  // Compare one set of the arrays with the reference words
-  function automatic int unsigned compare_set(int unsigned set, hlv_meta_t meta[NumWays],
-                                              hlv_values_t values[NumWays], string context_name);
+  // Compare one set of one copy with the reference words
+  function automatic int unsigned compare_set(bit copy, int unsigned set, hlv_meta_t meta[NumWays],
+                                              hlv_values_t values[NumWays], bit filled[NumWays],
+                                              string context_name);
     int unsigned mismatches;
     mismatches = 0;
     for (int way = 0; way < NumWays; way++) begin
       hlv_meta_t actual;
       hlv_meta_t expected;
+      hlv_values_t actual_values;
       int unsigned hb;
       int unsigned count;
       bit differs;
       hb = 2 * set_bank(set) + way / 2;
-      actual = meta_array[hb][way%2][set_row(set)];
+      actual = meta_array[copy][hb][way%2][set_row(set)];
+      actual_values = value_array[copy][hb][set_row(set)*2+way%2];
       expected = meta[way];
-      differs = actual.valid !== expected.valid;
       count = expected.count_m1 + 1;
-      if (!differs && expected.valid) begin
-        differs = actual.owner !== expected.owner || actual.domain !== expected.domain ||
-            actual.tag !== expected.tag || actual.gen !== expected.gen ||
-            actual.count_m1 !== expected.count_m1;
-        for (int slot = 0; slot < NumSlots; slot++) begin
-          if (slot < count) begin
-            if (actual.hist[slot] !== expected.hist[slot]) differs = 1'b1;
-            if (value_array[hb][set_row(set)*2+way%2][slot] !== values[way][slot]) differs = 1'b1;
-          end
+      differs = actual.domain !== expected.domain || actual.tag !== expected.tag ||
+          actual.gen !== expected.gen || actual.count_m1 !== expected.count_m1;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (slot < count) begin
+          if (actual.hist[slot] !== expected.hist[slot]) differs = 1'b1;
+          if (filled[way] && actual_values[slot] !== values[way][slot]) differs = 1'b1;
         end
       end
       if (differs) begin
         mismatches++;
         error($sformatf(
-              "%s set %0d way %0d: table %p values %p, expected %p values %p",
+              "%s copy %0d set %0d way %0d: table %p values %p, expected %p values %p",
               context_name,
+              copy,
               set,
               way,
               actual,
-              value_array[hb][set_row(
-                  set
-              )*2+way%2],
+              actual_values,
               expected,
               values[way]
               ));
@@ -632,12 +664,168 @@ module hlv_train_tb;
     return mismatches;
   endfunction
 
+  // Table writes of the operations in S3: lane T writes only copy T, and only its line
+  task automatic check_table_writes();
+    bit any_write;
+    any_write = 1'b0;
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      operation_t operation;
+      bit seen_meta;
+      operation = pipe[copy][3];
+      seen_meta = 1'b0;
+      for (int hb = 0; hb < NumHalfBanks; hb++) begin
+        hlv_hb_write_t write;
+        bit [WaysPerHalf-1:0] expected_en;
+        write = table_write[copy][hb];
+        if (write.meta_en == '0 && !write.value_en) continue;
+        any_write   = 1'b1;
+        expected_en = '0;
+        if (operation.valid && operation.write && hb == 2 * operation.bank + operation.way / 2)
+          expected_en[operation.way%2] = 1'b1;
+        if (expected_en == '0 || write.row[RowBits-1:0] != operation.row ||
+            (write.meta_en & ~expected_en) != '0 ||
+            (write.value_en && write.value_way != operation.way % 2))
+          error($sformatf(
+                "copy %0d write to half-bank %0d row %0d ways %b value %0d/%0d, expected %s",
+                copy,
+                hb,
+                write.row,
+                write.meta_en,
+                write.value_en,
+                write.value_way,
+                operation.valid && operation.write ? $sformatf(
+                    "set %0d way %0d", operation.set, operation.way
+                ) : "no write"
+                ));
+        if ((write.meta_en & expected_en) != '0) seen_meta = 1'b1;
+      end
+      if (operation.valid && operation.write && !seen_meta)
+        error($sformatf(
+              "lane %0d did not write set %0d way %0d (%s)",
+              copy,
+              operation.set,
+              operation.way,
+              operation.outcome.name()
+              ));
+    end
+    if (any_write) table_write_cycles++;
+  endtask
+
+  // Line flop changes of the operations in S3, then the flops as the lookup ports see them
+  task automatic land_flops();
+    int unsigned count[NumThreads];
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      operation_t operation;
+      operation = pipe[thread][3];
+      if (line_change[thread].clear != '0)
+        error($sformatf("lane %0d clears ways %b", thread, line_change[thread].clear));
+      if (line_change[thread].allocate != (operation.valid && operation.allocate))
+        error($sformatf(
+              "lane %0d line change allocate %0d, expected %0d (%s)",
+              thread,
+              line_change[thread].allocate,
+              operation.valid && operation.allocate,
+              operation.valid ? operation.outcome.name() : "idle"
+              ));
+      else if (line_change[thread].allocate &&
+               (line_change[thread].set != operation.set || line_change[thread].way != operation.way))
+        error($sformatf(
+              "lane %0d allocates set %0d way %0d, expected set %0d way %0d",
+              thread,
+              line_change[thread].set,
+              line_change[thread].way,
+              operation.set,
+              operation.way
+              ));
+    end
+    if (line_change[WalkLane].allocate) error("walk lane allocates");
+    if (pipe[WalkLane][3].valid) begin
+      operation_t walk;
+      walk = pipe[WalkLane][3];
+      if (line_change[WalkLane].set != walk.set && line_change[WalkLane].clear != '0)
+        error(
+            $sformatf(
+            "walk clears set %0d in the write stage of set %0d", line_change[WalkLane].set, walk.set
+            ));
+      for (int way = 0; way < NumWays; way++) begin
+        if (landed_valid[walk.set][way] && line_change[WalkLane].clear[way] != walk.clear[way])
+          error($sformatf(
+                "walk of set %0d clears ways %b, expected %b",
+                walk.set,
+                line_change[WalkLane].clear,
+                walk.clear
+                ));
+      end
+      for (int way = 0; way < NumWays; way++)
+      if (walk.clear[way]) landed_valid[walk.set][way] = 1'b0;
+    end else if (line_change[WalkLane].clear != '0) begin
+      error($sformatf(
+            "walk clears ways %b with no walk operation in S3", line_change[WalkLane].clear));
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      operation_t operation;
+      operation = pipe[thread][3];
+      if (!operation.valid || !operation.allocate) continue;
+      landed_valid[operation.set][operation.way] = 1'b1;
+      landed_owner[operation.set][operation.way] = thread;
+    end
+    if (partition_clear) begin
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (landed_owner[set][way] != way / 2) landed_valid[set][way] = 1'b0;
+        end
+      end
+    end
+
+    // Lookup read ports include the changes of this cycle
+    for (int port = 0; port < NumLookupPorts; port++) begin
+      int unsigned set;
+      set = lookup_flags_set[port];
+      flag_checks++;
+      for (int way = 0; way < NumWays; way++) begin
+        if (lookup_flags[port].valid[way] !== landed_valid[set][way] ||
+            (landed_valid[set][way] && lookup_flags[port].owner[way] !== landed_owner[set][way]))
+        begin
+          error($sformatf(
+                "lookup port %0d flags of set %0d: valid %b owner %b, expected way %0d valid %0d owner %0d",
+                port,
+                set,
+                lookup_flags[port].valid,
+                lookup_flags[port].owner,
+                way,
+                landed_valid[set][way],
+                landed_owner[set][way]
+                ));
+          break;
+        end
+      end
+    end
+
+    // Occupancy reads the flops at the start of the cycle
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (occupancy[thread] != landed_count[thread])
+        error($sformatf(
+              "occupancy of thread %0d is %0d, the flops hold %0d",
+              thread,
+              occupancy[thread],
+              landed_count[thread]
+              ));
+    end
+    count = '{0, 0};
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++)
+      if (landed_valid[set][way]) count[landed_owner[set][way]]++;
+    end
+    landed_count = count;
+  endtask
+
   // Environment: arrays, read data, checks and the reference, once per cycle
   always @(posedge clk) begin
     hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] next_meta;
     hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] next_values;
     hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] next_counters;
     bit [NumLanes-1:0] granted;
+    logic [NumLookupPorts-1:0][MaxSetBits-1:0] next_sets;
 
     cycle++;
     if (cycle > GlobalCycleLimit) begin
@@ -656,14 +844,12 @@ module hlv_train_tb;
       walk_active <= 1'b0;
       walk_issued_all <= 1'b0;
       walk_set <= 0;
-      walk_partition <= 1'b0;
       walk_domains <= '0;
       walk_wait_since <= 0;
-      pend_valid <= 1'b0;
-      pend_partition <= 1'b0;
+      walk_last_issue = -100;
       pend_domains <= '0;
       suppress <= '0;
-      favourite <= 1'b0;
+      partition_clear <= 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         for (int stage = 0; stage < 5; stage++) pipe[lane][stage] = empty_operation();
       end
@@ -693,13 +879,11 @@ module hlv_train_tb;
                 walk_set
             ) || lane_req[WalkLane].row != set_row(
                 walk_set
-            ) || lane_req[WalkLane].copy != walk_set[0] || lane_req[WalkLane].halves != 2'b11 ||
-                !lane_req[WalkLane].read)
+            ) || lane_req[WalkLane].halves != 2'b11 || !lane_req[WalkLane].read)
           error($sformatf(
-                "walk lane request bank %0d row %0d copy %0d halves %b for set %0d",
+                "walk lane request bank %0d row %0d halves %b for set %0d",
                 lane_req[WalkLane].bank,
                 lane_req[WalkLane].row,
-                lane_req[WalkLane].copy,
                 lane_req[WalkLane].halves,
                 walk_set
                 ));
@@ -713,6 +897,8 @@ module hlv_train_tb;
                   cycle - walk_wait_since
                   ));
         end
+      end else if (walk_req.valid && !init_busy) begin
+        error($sformatf("walk lane does not request set %0d", walk_set));
       end
       if (walk_issue != granted[WalkLane])
         error($sformatf("walk issue %0d with walk lane grant %0d", walk_issue, granted[WalkLane]));
@@ -720,7 +906,8 @@ module hlv_train_tb;
       // Check value reads against the operations in S1
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (!lane_value_read[lane].valid) continue;
-        if (!pipe[lane][1].valid) error($sformatf("lane %0d value read outside S1", lane));
+        if (lane == WalkLane) error("walk lane reads values");
+        else if (!pipe[lane][1].valid) error($sformatf("lane %0d value read outside S1", lane));
         else if (!pipe[lane][1].read)
           error($sformatf("lane %0d value read without a granted read port", lane));
         else if (!pipe[lane][1].halves[lane_value_read[lane].half] ||
@@ -734,29 +921,9 @@ module hlv_train_tb;
                 ));
       end
 
-      // Check that table writes use the write slots of operations in S3
-      begin
-        bit any_write;
-        any_write = 1'b0;
-        for (int hb = 0; hb < NumHalfBanks; hb++) begin
-          bit owned;
-          if (table_write[hb].meta_en == '0 && !table_write[hb].value_en) continue;
-          any_write = 1'b1;
-          owned = 1'b0;
-          for (int lane = 0; lane < NumLanes; lane++) begin
-            if (pipe[lane][3].valid && pipe[lane][3].bank == hb / 2 &&
-                pipe[lane][3].halves[hb%2] && pipe[lane][3].row == table_write[hb].row[RowBits-1:0])
-              owned = 1'b1;
-          end
-          if (!owned)
-            error($sformatf(
-                  "table write to half-bank %0d row %0d without an operation in S3",
-                  hb,
-                  table_write[hb].row
-                  ));
-        end
-        if (any_write) table_write_cycles++;
-      end
+      // Check the writes of the operations in S3
+      check_table_writes();
+      land_flops();
 
       // Check counter writes against the reference rows
       for (int thread = 0; thread < NumThreads; thread++) begin
@@ -802,28 +969,6 @@ module hlv_train_tb;
         dut_events[thread].written += train_event[thread].written;
       end
 
-      // Check occupancy against the table
-      if (!init_busy && init_row >= InitCycles) begin
-        int unsigned count[NumThreads];
-        count = '{0, 0};
-        for (int hb = 0; hb < NumHalfBanks; hb++) begin
-          for (int way = 0; way < WaysPerHalf; way++) begin
-            for (int row = 0; row < MetaRows; row++) begin
-              if (meta_array[hb][way][row].valid) count[meta_array[hb][way][row].owner]++;
-            end
-          end
-        end
-        for (int thread = 0; thread < NumThreads; thread++) begin
-          if (occupancy[thread] != count[thread])
-            error($sformatf(
-                  "occupancy of thread %0d is %0d, table holds %0d",
-                  thread,
-                  occupancy[thread],
-                  count[thread]
-                  ));
-        end
-      end
-
       // Check that the walk stays busy while its operations are in flight
       for (int stage = 1; stage <= 3; stage++) begin
         if (pipe[WalkLane][stage].valid && !walk_busy)
@@ -839,31 +984,34 @@ module hlv_train_tb;
       end
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (!granted[lane] || !lane_req[lane].read) continue;
-        for (int half = 0; half < 2; half++) begin
-          int unsigned hb;
-          int unsigned row;
-          if (!lane_req[lane].halves[half]) continue;
-          hb  = 2 * lane_req[lane].bank + half;
-          row = lane_req[lane].row;
-          for (int way = 0; way < WaysPerHalf; way++) begin
-            if (table_write[hb].meta_en[way] && table_write[hb].row == row) begin
-              next_meta[lane_req[lane].copy][hb][way] = random_meta();
-              undefined_reads[0]++;
-            end else next_meta[lane_req[lane].copy][hb][way] = meta_array[hb][way][row];
+        for (int copy = 0; copy < NumReadCopies; copy++) begin
+          if (lane != WalkLane && copy != lane) continue;
+          for (int half = 0; half < 2; half++) begin
+            int unsigned hb;
+            int unsigned row;
+            if (!lane_req[lane].halves[half]) continue;
+            hb  = 2 * lane_req[lane].bank + half;
+            row = lane_req[lane].row;
+            for (int way = 0; way < WaysPerHalf; way++) begin
+              if (table_write[copy][hb].meta_en[way] && table_write[copy][hb].row == row) begin
+                next_meta[copy][hb][way] = random_meta();
+                undefined_reads[0]++;
+              end else next_meta[copy][hb][way] = meta_array[copy][hb][way][row];
+            end
           end
         end
       end
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < NumThreads; lane++) begin
         int unsigned hb;
         int unsigned row;
         if (!lane_value_read[lane].valid || !pipe[lane][1].valid || !pipe[lane][1].read) continue;
         hb  = 2 * pipe[lane][1].bank + lane_value_read[lane].half;
         row = lane_value_read[lane].row;
-        if (table_write[hb].value_en && {table_write[hb].row, table_write[hb].value_way} == row)
-        begin
-          next_values[pipe[lane][1].copy][hb] = random_values();
+        if (table_write[lane][hb].value_en &&
+            {table_write[lane][hb].row, table_write[lane][hb].value_way} == row) begin
+          next_values[lane][hb] = random_values();
           undefined_reads[1]++;
-        end else next_values[pipe[lane][1].copy][hb] = value_array[hb][row];
+        end else next_values[lane][hb] = value_array[lane][hb][row];
       end
       for (int thread = 0; thread < NumThreads; thread++) begin
         for (int slot = 0; slot < NumSlots; slot++) begin
@@ -881,14 +1029,18 @@ module hlv_train_tb;
       counter_rd_data <= next_counters;
 
       // Land this cycle's writes
-      for (int hb = 0; hb < NumHalfBanks; hb++) begin
-        int unsigned row;
-        row = table_write[hb].row[RowBits-1:0];
-        for (int way = 0; way < WaysPerHalf; way++) begin
-          if (table_write[hb].meta_en[way]) meta_array[hb][way][row] = table_write[hb].meta[way];
+      for (int copy = 0; copy < NumReadCopies; copy++) begin
+        for (int hb = 0; hb < NumHalfBanks; hb++) begin
+          hlv_hb_write_t write;
+          int unsigned   row;
+          write = table_write[copy][hb];
+          row   = write.row[RowBits-1:0];
+          for (int way = 0; way < WaysPerHalf; way++) begin
+            if (write.meta_en[way]) meta_array[copy][hb][way][row] = write.meta[way];
+          end
+          if (write.value_en)
+            value_array[copy][hb][{row[RowBits-1:0], write.value_way}] = write.values;
         end
-        if (table_write[hb].value_en)
-          value_array[hb][{row[RowBits-1:0], table_write[hb].value_way}] = table_write[hb].values;
       end
       for (int thread = 0; thread < NumThreads; thread++) begin
         for (int slot = 0; slot < NumSlots; slot++) begin
@@ -901,8 +1053,10 @@ module hlv_train_tb;
         int unsigned row;
         row = init_row++;
         if (row < MetaRows) begin
-          for (int hb = 0; hb < NumHalfBanks; hb++) begin
-            for (int way = 0; way < WaysPerHalf; way++) meta_array[hb][way][row] = '0;
+          for (int copy = 0; copy < NumReadCopies; copy++) begin
+            for (int hb = 0; hb < NumHalfBanks; hb++) begin
+              for (int way = 0; way < WaysPerHalf; way++) meta_array[copy][hb][way][row] = '0;
+            end
           end
         end
         if (row < CounterRows) begin
@@ -917,11 +1071,19 @@ module hlv_train_tb;
         snapshot_t snapshot;
         void'(snapshot_cycle.pop_front());
         snapshot = snapshot_due.pop_front();
-        void'(compare_set(snapshot.set, snapshot.meta, snapshot.values, "after write"));
+        void'(compare_set(
+            snapshot.copy,
+            snapshot.set,
+            snapshot.meta,
+            snapshot.values,
+            snapshot.filled,
+            "after write"
+        ));
       end
 
-      // Reference in issue order
+      // Reference in issue order, and the partition clear after the operations it covers
       apply_stage_two();
+      if (partition_clear) model.partition_clear();
 
       // Queues
       for (int thread = 0; thread < NumThreads; thread++) step_queue(thread[0], granted[thread]);
@@ -935,8 +1097,6 @@ module hlv_train_tb;
         operation.row = set_row(walk_set);
         operation.halves = 2'b11;
         operation.read = 1'b1;
-        operation.copy = walk_set[0];
-        operation.partition = walk_partition;
         operation.domains = walk_domains;
         operation.grant_cycle = cycle;
         pipe[WalkLane][0] = operation;
@@ -956,44 +1116,40 @@ module hlv_train_tb;
       end
       for (int lane = 0; lane < NumLanes; lane++) if (granted[lane]) last_grant[lane] = cycle;
 
-      // Walk sequencer
+      // Walk sequencer: an INVAL in cycle a is pending from a + 1, a walk ends at the
+      // end of j + 4 after its last issue in j, and the next one starts in a cycle in
+      // which none runs
       begin
         bit active;
         bit [NumDomains-1:0] pending;
-        bit pending_partition;
-        bit pending_valid;
-        active = walk_active;
-        pending = pend_domains | (walk_command ? walk_command_domains : '0);
-        pending_partition = pend_partition | (walk_command && walk_command_partition);
-        pending_valid = pend_valid | walk_command;
-        if (walk_active && !walk_issued_all && walk_issue) begin
-          if (walk_set == NumSets - 1) walk_issued_all <= 1'b1;
-          else walk_set <= walk_set + 1;
+        bit [NumDomains-1:0] command;
+        command = walk_command ? walk_command_domains : '0;
+        active  = walk_active;
+        pending = pend_domains | command;
+        if (walk_active && !walk_issued_all && granted[WalkLane]) begin
+          if (walk_set == NumSets - 1) begin
+            walk_issued_all <= 1'b1;
+            walk_last_issue = cycle;
+          end else walk_set <= walk_set + 1;
           walk_wait_since <= cycle + 1;
-        end else if (walk_active && walk_issued_all && !walk_busy &&
-                     !pipe[WalkLane][1].valid && !pipe[WalkLane][2].valid &&
-                     !pipe[WalkLane][3].valid) begin
+        end
+        if (walk_active && walk_issued_all && cycle == walk_last_issue + 4) begin
           active = 1'b0;
           walks_done++;
         end
-        if (!active && pending_valid) begin
+        if (!walk_active && !init_busy && pend_domains != '0) begin
           active = 1'b1;
           walk_issued_all <= 1'b0;
           walk_set <= 0;
-          walk_partition <= pending_partition;
-          walk_domains <= pending;
+          walk_domains <= pend_domains;
           walk_wait_since <= cycle + 1;
-          suppress <= test_suppress | arm_suppress | pending;
-          pending = '0;
-          pending_partition = 1'b0;
-          pending_valid = 1'b0;
+          suppress <= test_suppress | arm_suppress | pend_domains | command;
+          pending = command;
         end else begin
           suppress <= test_suppress | arm_suppress | (active ? walk_domains : '0) | pending;
         end
-        walk_active <= active;
+        walk_active  <= active;
         pend_domains <= pending;
-        pend_partition <= pending_partition;
-        pend_valid <= pending_valid;
       end
 
       // Refuse issue of a set whose updates are suppressed
@@ -1007,9 +1163,12 @@ module hlv_train_tb;
                 ));
       end
 
-      // Round-robin favourite between the thread lanes
-      if (lane_req[0].valid && lane_req[1].valid && granted[favourite] && !granted[!favourite])
-        favourite <= !favourite;
+      // Mode return held behind the partition clear, and the clear itself
+      if (share_pending && cycle >= clear_cycle) begin
+        mode <= pending_mode;
+        share_pending = 1'b0;
+      end
+      partition_clear <= clear_cycle == cycle + 1;
 
       // Shift the lane pipelines
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -1018,15 +1177,31 @@ module hlv_train_tb;
       end
     end
 
-    // Busy ports of lookups for the next cycle
+    // Busy ports of lookups, and the sets shown on the lookup flag ports, for the next cycle
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int hb = 0; hb < NumHalfBanks; hb++)
       lookup_busy[copy][hb] <= ($urandom_range(99) < busy_percent);
     end
+    for (int port = 0; port < NumLookupPorts; port++) begin
+      if (sweep_set >= 0) next_sets[port] = (sweep_set + port) % NumSets;
+      else if (pipe[port][3].valid) next_sets[port] = pipe[port][3].set;
+      else next_sets[port] = $urandom_range(NumSets - 1);
+    end
+    if (sweep_set >= 0)
+      sweep_set = (sweep_set + NumLookupPorts < NumSets) ? sweep_set + NumLookupPorts : -1;
+    lookup_flags_set <= next_sets;
   end
 
-  // Drive one cycle of pushes. The caller clears push before waiting on anything else,
-  // because two nonblocking writes of push in one time step lose the later one here.
+  // Wait for the next clock edge and let the environment finish with it. After this,
+  // cycle is the cycle that has just ended and what is driven now applies to cycle + 1.
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Drive one cycle of pushes. Whatever waits next clears push first, and never in the
+  // same time step as another write of push, because Verilator keeps only the first of two
+  // nonblocking writes made there by a suspended process.
   task automatic cycle_push(input bit valid0, input bit thread0, input hlv_train_entry_t entry0,
                             input bit valid1 = 1'b0, input bit thread1 = 1'b0,
                             input hlv_train_entry_t entry1 = '0);
@@ -1034,13 +1209,13 @@ module hlv_train_tb;
     next[0] = '{valid: valid0, thread: thread0, entry: entry0};
     next[1] = '{valid: valid1, thread: thread1, entry: entry1};
     push <= next;
-    @(posedge clk);
+    step();
   endtask
 
   task automatic idle(int unsigned cycles);
     if (cycles == 0) return;
     push <= '0;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) step();
   endtask
 
   function automatic hlv_train_entry_t miss_entry(int unsigned domain, int unsigned set,
@@ -1084,6 +1259,25 @@ module hlv_train_tb;
     return value;
   endfunction
 
+  // Mode write in cycle cycle + 1. A change to partitioned mode written in cycle a clears
+  // the lines outside their owner's half at the end of a + 3, and a return to shared
+  // mode written before then is held until a + 4.
+  task automatic set_mode(hlv_mode_t next);
+    if (next.sharing == SharingShared && clear_cycle >= 0 && cycle + 1 <= clear_cycle) begin
+      hlv_mode_t held;
+      held = next;
+      held.sharing = SharingPartitioned;
+      pending_mode = next;
+      share_pending = 1'b1;
+      mode <= held;
+    end else begin
+      if (mode.sharing == SharingShared && next.sharing == SharingPartitioned && !share_pending)
+        clear_cycle = cycle + 1 + 2;
+      share_pending = 1'b0;
+      mode <= next;
+    end
+  endtask
+
   function automatic bit queues_empty();
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (fifo[thread].size() > 0 || input_stage[thread].size() > 0) return 1'b0;
@@ -1091,24 +1285,25 @@ module hlv_train_tb;
     for (int lane = 0; lane < NumLanes; lane++) begin
       for (int stage = 0; stage < 5; stage++) if (pipe[lane][stage].valid) return 1'b0;
     end
-    return !walk_active && !pend_valid && !walk_busy && snapshot_cycle.size() == 0;
+    return !walk_active && pend_domains == '0 && !walk_busy && snapshot_cycle.size() == 0 &&
+        !share_pending;
   endfunction
 
   // Wait until every update and walk has landed
   task automatic drain();
     int unsigned waited;
     push <= '0;
-    @(posedge clk);
+    step();
     waited = 0;
     while (!queues_empty()) begin
-      @(posedge clk);
+      step();
       waited++;
       if (waited > DrainLimit) begin
         error($sformatf("watchdog: training did not drain in %0d cycles", DrainLimit));
         return;
       end
     end
-    repeat (4) @(posedge clk);
+    repeat (4) step();
   endtask
 
   // Reset, initialization sweep and a clean reference
@@ -1120,12 +1315,12 @@ module hlv_train_tb;
     busy_percent = 0;
     withhold <= '0;
     withhold_urgent <= 1'b0;
+    walk_hold_set <= -1;
     check_latency_one = 1'b0;
     check_exact_request = 1'b0;
     arm_requests = 0;
     test_suppress <= '0;
     walk_command <= 1'b0;
-    walk_command_partition <= 1'b0;
     walk_command_domains <= '0;
     forbidden_set = -1;
     restart(1'b0);
@@ -1136,26 +1331,40 @@ module hlv_train_tb;
     rst_n <= 1'b0;
     push <= '0;
     init_busy <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (3) step();
     model.clear();
     for (int thread = 0; thread < NumThreads; thread++) begin
       fifo[thread].delete();
       input_stage[thread].delete();
       dut_events[thread] = '{default: 0};
       pushes[thread] = 0;
+      landed_count[thread] = 0;
     end
     snapshot_due.delete();
     snapshot_cycle.delete();
     counter_due.delete();
     last_suppress = -100;
     table_write_cycles = 0;
+    flag_checks = 0;
     undefined_reads = '{0, 0, 0};
     walks_done = 0;
-    for (int hb = 0; hb < NumHalfBanks; hb++) begin
-      for (int row = 0; row < MetaRows; row++) begin
-        for (int way = 0; way < WaysPerHalf; way++) meta_array[hb][way][row] = random_meta();
+    clear_cycle = -1;
+    share_pending = 1'b0;
+    sweep_set = -1;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        landed_valid[set][way] = 1'b0;
+        landed_owner[set][way] = 1'b0;
       end
-      for (int row = 0; row < ValueRows; row++) value_array[hb][row] = random_values();
+    end
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int hb = 0; hb < NumHalfBanks; hb++) begin
+        for (int row = 0; row < MetaRows; row++) begin
+          for (int way = 0; way < WaysPerHalf; way++)
+          meta_array[copy][hb][way][row] = random_meta();
+        end
+        for (int row = 0; row < ValueRows; row++) value_array[copy][hb][row] = random_values();
+      end
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1165,31 +1374,41 @@ module hlv_train_tb;
     end
     rst_n <= 1'b1;
     init_busy <= 1'b1;
-    repeat (InitCycles) @(posedge clk);
+    repeat (InitCycles) step();
     init_busy <= 1'b0;
-    if (!open_end) @(posedge clk);
+    if (!open_end) step();
   endtask
 
-  // Events, where a suppressed stale or refused update may count either way
-  function automatic bit events_match(ref_events_t actual, ref_events_t expected,
-                                      int unsigned ambiguous_stale, int unsigned ambiguous_refusal);
-    int unsigned moved_stale;
-    int unsigned moved_refusal;
-    if (actual.queue_full != expected.queue_full || actual.allocation != expected.allocation ||
-        actual.written != expected.written)
-      return 1'b0;
-    if (actual.stale > expected.stale || actual.refusal > expected.refusal) return 1'b0;
-    moved_stale   = expected.stale - actual.stale;
-    moved_refusal = expected.refusal - actual.refusal;
-    if (moved_stale > ambiguous_stale || moved_refusal > ambiguous_refusal) return 1'b0;
-    return actual.suppressed == expected.suppressed + moved_stale + moved_refusal;
+  function automatic bit events_equal(ref_events_t actual, ref_events_t expected);
+    return actual.queue_full == expected.queue_full && actual.stale == expected.stale &&
+        actual.suppressed == expected.suppressed && actual.allocation == expected.allocation &&
+        actual.refusal == expected.refusal && actual.written == expected.written;
   endfunction
 
-  // Final comparison of the arrays, counters and events
+  // Final comparison of both copies, the flops, the counters and the events
   task automatic finish_test();
     drain();
+    sweep_set = 0;
+    while (sweep_set >= 0) step();
+    repeat (2) step();
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int set = 0; set < NumSets; set++) begin
+        void'(compare_set(
+            copy[0],
+            set,
+            model.meta[copy][set],
+            model.values[copy][set],
+            model.filled[copy][set],
+            "final"
+        ));
+      end
+    end
     for (int set = 0; set < NumSets; set++) begin
-      void'(compare_set(set, model.meta[set], model.values[set], "final"));
+      for (int way = 0; way < NumWays; way++) begin
+        if (landed_valid[set][way] != model.valid[set][way] ||
+            (model.valid[set][way] && landed_owner[set][way] != model.owner[set][way]))
+          error($sformatf("final flops of set %0d way %0d differ from the reference", set, way));
+      end
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1213,16 +1432,16 @@ module hlv_train_tb;
       ref_events_t actual;
       expected = model.events[thread];
       actual   = dut_events[thread];
-      if (!events_match(
-              actual, expected, model.ambiguous_stale[thread], model.ambiguous_refusal[thread]
-          ))
+      if (!events_equal(actual, expected))
         error($sformatf("events of thread %0d: %p, expected %p", thread, actual, expected));
-      if (occupancy[thread] != model.occupancy[thread])
+      if (occupancy[thread] != model.occupancy(thread[0]))
         error($sformatf(
               "final occupancy of thread %0d is %0d, expected %0d",
               thread,
               occupancy[thread],
-              model.occupancy[thread]
+              model.occupancy(
+                  thread[0]
+              )
               ));
       if (pushes[thread] != expected.queue_full + expected.suppressed + expected.stale +
           expected.refusal + expected.written)
@@ -1230,8 +1449,10 @@ module hlv_train_tb;
     end
     if (model.multiple_matches != 0)
       error($sformatf("reference met %0d lines matching twice", model.multiple_matches));
-    $display("     undefined reads: meta %0d, values %0d, counters %0d; walks %0d",
-             undefined_reads[0], undefined_reads[1], undefined_reads[2], walks_done);
+    $display(
+        "     undefined reads: meta %0d, values %0d, counters %0d; flag checks %0d; walks %0d; same-cycle victim pairs %0d, held exclusions %0d, partition clears %0d",
+        undefined_reads[0], undefined_reads[1], undefined_reads[2], flag_checks, walks_done,
+        model.same_cycle_pairs, model.held_exclusions, model.partition_clears);
     for (int thread = 0; thread < NumThreads; thread++) begin
       $display(
           "     thread %0d: pushed %0d, written %0d, allocated %0d, queue full %0d, stale %0d, suppressed %0d, refused %0d",
@@ -1248,24 +1469,22 @@ module hlv_train_tb;
     end
   endtask
 
-  // Start a walk now or behind the running one
-  task automatic request_walk(bit [NumDomains-1:0] domains, bit partition);
+  // Write INVAL in the next cycle
+  task automatic request_walk(bit [NumDomains-1:0] domains);
     push <= '0;
     walk_command <= 1'b1;
     walk_command_domains <= domains;
-    walk_command_partition <= partition;
-    @(posedge clk);
+    step();
     walk_command <= 1'b0;
-    @(posedge clk);
   endtask
 
   task automatic wait_walks();
     int unsigned waited;
     waited = 0;
     push <= '0;
-    @(posedge clk);
-    while (walk_active || pend_valid) begin
-      @(posedge clk);
+    step();
+    while (walk_active || pend_domains != '0) begin
+      step();
       waited++;
       if (waited > 3 * NumSets * (WalkWait + 1)) begin
         error("watchdog: walk did not end");

@@ -31,6 +31,19 @@ task automatic train_settled(bit thread, int unsigned domain, int unsigned set, 
   train_once(thread, domain, set, tag, value, 6);
 endtask
 
+// Line of a thread with a domain and tag in the reference, or -1
+function automatic int line_way(bit thread, int unsigned set, int unsigned domain,
+                                int unsigned tag);
+  for (int way = 0; way < NumWays; way++) begin
+    if (model.owns(
+            thread, set, way
+        ) && model.meta[thread][set][way].domain == domain &&
+            model.meta[thread][set][way].tag == tag)
+      return way;
+  end
+  return -1;
+endfunction
+
 // One load committing every cycle
 task automatic test_hot_load();
   logic [63:0] pattern[7];
@@ -68,7 +81,7 @@ task automatic test_back_to_back();
   train_settled(1'b1, 3, 77, 10'h155, values[2]);
   for (int i = 0; i < 64; i++) train_once(1'b1, 3, 77, 10'h155, values[pattern[i%16]]);
   idle(8);
-  mode <= make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2);
+  set_mode(make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2));
   idle(2);
   for (int i = 0; i < 48; i++) train_once(1'b1, 3, 77, 10'h155, values[pattern[(i*5)%16]]);
   finish_test();
@@ -113,11 +126,11 @@ task automatic test_stale();
   stale_entry = lookup_entry(1'b0, 1, 9, 10'h0aa, ValueA);
   expect_scenario(stale_entry.hit, "thread 0 line allocated");
   tag = 10'h100;
-  while (model.meta[9][way].owner == 1'b0 && tag < 10'h110) begin
+  while (model.owner[9][way] == 1'b0 && tag < 10'h110) begin
     train_settled(1'b1, 2, 9, tag, ValueB);
     tag++;
   end
-  expect_scenario(model.meta[9][way].owner == 1'b1, "thread 1 reallocated the way");
+  expect_scenario(model.owner[9][way] == 1'b1, "thread 1 reallocated the way");
   cycle_push(1'b1, 1'b0, stale_entry);
   idle(8);
   expect_scenario(model.events[0].stale == 1, "stale drop");
@@ -134,7 +147,7 @@ task automatic test_stale();
   expect_scenario(model.events[0].stale >= 2, "stale drop behind a reallocation in flight");
 
   // Same thread, tag and way, later generation: at cap 1 the own line is the victim
-  mode <= shared_mode(1, 4);
+  set_mode(shared_mode(1, 4));
   idle(2);
   train_settled(1'b0, 1, 25, 10'h0cc, ValueA);
   void'(model.lookup(1'b0, SharingShared, 1, 25, 10'h0cc, way, gen));
@@ -142,12 +155,23 @@ task automatic test_stale();
   train_settled(1'b0, 1, 25, 10'h0d0, ValueC);
   train_settled(1'b0, 1, 25, 10'h0cc, ValueA);
   expect_scenario(
-      model.meta[25][way].valid && model.meta[25][way].tag == 10'h0cc &&
-                    model.meta[25][way].gen != gen,
+      model.valid[25][way] && model.meta[0][25][way].tag == 10'h0cc &&
+                    model.meta[0][25][way].gen != gen,
       "line back in its way with a new generation");
   cycle_push(1'b1, 1'b0, stale_entry);
   idle(8);
   expect_scenario(model.events[0].stale >= 3, "stale drop by generation alone");
+
+  // Each copy keeps its own generation: thread 1 takes the way back and counts from its
+  // own last line there
+  set_mode(shared_mode(4, 4));
+  idle(2);
+  train_settled(1'b0, 1, 33, 10'h0e0, ValueA);
+  train_settled(1'b1, 2, 33, 10'h0e1, ValueB);
+  for (int i = 0; i < 4; i++) train_settled(1'b0, 1, 33, 10'h0e2 + i, ValueC);
+  for (int i = 0; i < 4; i++) train_settled(1'b1, 2, 33, 10'h0f2 + i, ValueD);
+  expect_scenario(model.meta[0][33][0].gen != model.meta[1][33][0].gen,
+                  "two copies hold different generations of one way");
   finish_test();
 endtask
 
@@ -176,7 +200,7 @@ task automatic test_penalty_floor();
   train_once(1'b0, 1, 91, 10'h002, ValueD);
   train_once(1'b0, 1, 91, 10'h002, ValueE);
   idle(8);
-  mode <= make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2);
+  set_mode(make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2));
   idle(2);
   for (int i = 0; i < 12; i++) train_once(1'b0, 1, 92, 10'h003, ValueA);
   train_settled(1'b0, 1, 92, 10'h003, ValueB);
@@ -190,15 +214,15 @@ task automatic test_profile_switch();
   for (int i = 0; i < 45; i++) train_once(1'b1, 2, 12, 10'h070, ValueA);
   idle(8);
   expect_scenario(model.counter[1][0][10'h3ff] == 31, "counter saturated at 31");
-  mode <= make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2);
+  set_mode(make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2));
   idle(2);
   train_settled(1'b1, 2, 12, 10'h070, ValueA);
   expect_scenario(model.counter[1][0][10'h3ff] == 15, "match from 31 in the 4-bit profile");
-  mode <= default_mode();
+  set_mode(default_mode());
   idle(2);
   for (int i = 0; i < 20; i++) train_once(1'b1, 2, 12, 10'h070, ValueA);
   idle(8);
-  mode <= make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2);
+  set_mode(make_mode(1'b0, ProfileFourBit, SharingPartitioned, 2, 2));
   idle(2);
   train_settled(1'b1, 2, 12, 10'h070, ValueB);
   expect_scenario(model.counter[1][0][10'h3ff] == 12, "penalty 3 from a clamped 31");
@@ -212,15 +236,15 @@ task automatic test_last_value();
   train_settled(1'b0, 3, 150, 10'h1f0, ValueB);
   train_settled(1'b0, 3, 150, 10'h1f0, ValueC);
   train_settled(1'b0, 3, 150, 10'h1f0, ValueD);
-  mode <= make_mode(1'b1, ProfileFiveBit, SharingPartitioned, 2, 2);
+  set_mode(make_mode(1'b1, ProfileFiveBit, SharingPartitioned, 2, 2));
   idle(2);
   train_settled(1'b0, 3, 150, 10'h1f0, ValueD);
   train_settled(1'b0, 3, 150, 10'h1f0, ValueC);
   for (int i = 0; i < 6; i++) train_once(1'b0, 3, 150, 10'h1f0, (i % 3 == 2) ? ValueA : ValueB);
   train_settled(1'b0, 3, 151, 10'h1f1, ValueE);
-  expect_scenario(model.meta[150][0].count_m1 == 3 && model.values[150][0][1] == ValueC,
+  expect_scenario(model.meta[0][150][0].count_m1 == 3 && model.values[0][150][0][1] == ValueC,
                   "older slots unchanged in last-value mode");
-  mode <= default_mode();
+  set_mode(default_mode());
   idle(2);
   train_settled(1'b0, 3, 150, 10'h1f0, ValueB);
   finish_test();
@@ -256,15 +280,15 @@ task automatic test_caps();
   for (int i = 0; i < 3; i++) train_settled(1'b1, 2, 20, 10'h300 + i, ValueA);
   expect_scenario(model.events[1].refusal == 3, "refusals at cap 0");
   for (int i = 0; i < 3; i++) train_settled(1'b0, 1, 20, 10'h200 + i, ValueB);
-  mode <= shared_mode(4, 0);
+  set_mode(shared_mode(4, 0));
   idle(2);
   for (int i = 3; i < 7; i++) train_settled(1'b0, 1, 20, 10'h200 + i, ValueC);
-  mode <= shared_mode(2, 1);
+  set_mode(shared_mode(2, 1));
   idle(2);
   train_settled(1'b0, 1, 20, 10'h210, ValueD);
   train_settled(1'b1, 2, 20, 10'h310, ValueD);
   train_settled(1'b1, 2, 20, 10'h311, ValueE);
-  mode <= shared_mode(2, 0);
+  set_mode(shared_mode(2, 0));
   idle(2);
   train_settled(1'b1, 2, 20, 10'h312, ValueA);
   train_settled(1'b1, 2, 21, 10'h313, ValueA);
@@ -285,6 +309,101 @@ task automatic test_victims(hlv_sharing_e sharing);
   finish_test();
 endtask
 
+// Both threads choosing victims in one set in one cycle and in consecutive cycles
+task automatic test_victims_same_set();
+  int unsigned refusals;
+  start_test("victims_same_set", shared_mode(4, 4));
+
+  // Same cycle in an empty set: the favourite takes way 0 and passes on
+  for (int i = 0; i < 4; i++) begin
+    cycle_push(1'b1, 1'b0, miss_entry(1, 100 + i, 10'h010, ValueA), 1'b1, 1'b1, miss_entry(
+               2, 100 + i, 10'h020, ValueB));
+    idle(6);
+  end
+  expect_scenario(model.same_cycle_pairs == 4, "four same-cycle victim pairs");
+  expect_scenario(
+      model.owner[100][0] == 1'b0 && model.owner[101][0] == 1'b1 &&
+                      model.owner[102][0] == 1'b0 && model.owner[103][1] == 1'b0,
+      "the favourite alternates");
+
+  // Same cycle with one invalid way left
+  for (int i = 0; i < 3; i++) train_settled(1'b0, 1, 104, 10'h030 + i, ValueC);
+  cycle_push(1'b1, 1'b0, miss_entry(1, 104, 10'h040, ValueA), 1'b1, 1'b1, miss_entry(
+             2, 104, 10'h041, ValueB));
+  idle(6);
+
+  // Consecutive cycles in either order, 1 to 3 cycles apart
+  for (int gap = 1; gap <= 3; gap++) begin
+    for (int first = 0; first < 2; first++) begin
+      int unsigned set;
+      set = 108 + 2 * gap + first;
+      cycle_push(1'b1, first[0], miss_entry(1, set, 10'h050, ValueA));
+      idle(gap - 1);
+      cycle_push(1'b1, !first[0], miss_entry(2, set, 10'h051, ValueB));
+      idle(6);
+    end
+  end
+
+  // A victim whose write is suppressed stays held for two cycles
+  for (int gap = 1; gap <= 3; gap++) begin
+    int unsigned set;
+    set = 120 + gap;
+    arm_domain = 20 + gap;
+    arm_offset = 1;
+    arm_requests++;
+    cycle_push(1'b1, 1'b0, miss_entry(20 + gap, set, 10'h060, ValueA));
+    idle(gap - 1);
+    cycle_push(1'b1, 1'b1, miss_entry(30, set, 10'h061, ValueB));
+    idle(6);
+    if (gap < 3)
+      expect_scenario(!model.valid[set][0] && model.owns(1'b1, set, 1), $sformatf(
+                      "held way skipped %0d cycles later", gap));
+    else expect_scenario(model.owns(1'b1, set, 0), "held way free again 3 cycles later");
+  end
+  expect_scenario(model.events[0].suppressed == 3, "three suppressed allocations");
+
+  // The only candidate is held: thread 1 at cap 1 owns way 0, which thread 0 picks
+  set_mode(shared_mode(4, 1));
+  idle(2);
+  for (int variant = 0; variant < 3; variant++) begin
+    int unsigned set;
+    set = 130 + variant;
+    train_settled(1'b1, 2, set, 10'h070, ValueA);
+    for (int i = 0; i < 3; i++) train_settled(1'b0, 1, set, 10'h071 + i, ValueB);
+    expect_scenario(model.owns(1'b1, set, 0) && !model.nru[set][0],
+                    "thread 1 line in the least recently trained way");
+    refusals = model.events[1].refusal;
+    if (variant == 0) begin
+      // Same cycle, thread 0 the favourite
+      if (model.favourite) begin
+        cycle_push(1'b1, 1'b0, miss_entry(1, 140, 10'h080, ValueA), 1'b1, 1'b1, miss_entry(
+                   2, 140, 10'h081, ValueA));
+        idle(6);
+      end
+      cycle_push(1'b1, 1'b0, miss_entry(1, set, 10'h082, ValueC), 1'b1, 1'b1, miss_entry(
+                 2, set, 10'h083, ValueD));
+      idle(6);
+      expect_scenario(model.events[1].refusal == refusals + 1, "refused beside the favourite");
+    end else begin
+      // Consecutive cycles, with the first write suppressed or landing
+      if (variant == 1) begin
+        arm_domain = 26;
+        arm_offset = 1;
+        arm_requests++;
+      end
+      cycle_push(1'b1, 1'b0, miss_entry(variant == 1 ? 26 : 1, set, 10'h084, ValueC));
+      cycle_push(1'b1, 1'b1, miss_entry(2, set, 10'h085, ValueD));
+      idle(6);
+      if (variant == 1)
+        expect_scenario(model.events[1].refusal == refusals + 1, "refused behind a held victim");
+      else
+        expect_scenario(model.events[1].refusal == refusals && model.owns(1'b0, set, 0),
+                        "eviction landed, thread 1 below its cap again");
+    end
+  end
+  finish_test();
+endtask
+
 // Fill many sets with lines of both threads and three domains
 task automatic populate(int unsigned count);
   for (int i = 0; i < count; i++) begin
@@ -298,28 +417,31 @@ endtask
 
 // Walk clearing one domain while other domains train
 task automatic test_walk_domain();
-  int unsigned step;
+  int unsigned step_count;
   start_test("walk_domain", shared_mode(4, 4));
   populate(200);
-  request_walk(64'h4, 1'b0);
-  step = 0;
-  while ((walk_active || pend_valid) && step < 4000) begin
+  request_walk(64'h4);
+  step_count = 0;
+  while ((walk_active || pend_domains != '0) && step_count < 4000) begin
     int unsigned set;
     set = $urandom_range(NumSets - 1);
     // Stop domain 2 near the end, because updates queued then train after the walk
-    if (step % 2 == 0 && (walk_set < 200 || step % 3 != 1))
-      cycle_push(1'b1, step[2], lookup_entry(step[2], 1 + step % 3, set, step % 7, ValueA));
+    if (step_count % 2 == 0 && (walk_set < 200 || step_count % 3 != 1))
+      cycle_push(1'b1, step_count[2], lookup_entry(
+                 step_count[2], 1 + step_count % 3, set, step_count % 7, ValueA));
     else idle(1);
-    step++;
+    step_count++;
   end
   wait_walks();
   drain();
-  for (int hb = 0; hb < NumHalfBanks; hb++) begin
-    for (int way = 0; way < WaysPerHalf; way++) begin
-      for (int row = 0; row < MetaRows; row++) begin
-        if (meta_array[hb][way][row].valid && meta_array[hb][way][row].domain == 2)
-          error($sformatf("line of domain 2 left in half-bank %0d way %0d row %0d", hb, way, row));
-      end
+  for (int set = 0; set < NumSets; set++) begin
+    for (int way = 0; way < NumWays; way++) begin
+      int unsigned hb;
+      hb = 2 * set_bank(set) + way / 2;
+      if (landed_valid[set][way] && meta_array[landed_owner[set][way]][hb][way%2][set_row(
+              set
+          )].domain == 2)
+        error($sformatf("line of domain 2 left in set %0d way %0d", set, way));
     end
   end
   expect_scenario(model.events[0].suppressed + model.events[1].suppressed > 0,
@@ -328,29 +450,219 @@ task automatic test_walk_domain();
   finish_test();
 endtask
 
-// Partition walk after a change to partitioned mode
-task automatic test_walk_partition();
-  start_test("walk_partition", shared_mode(4, 4));
+// INVAL written from the push cycle to 3 cycles after the issue cycle. Written with the
+// push, the update is dropped as the oldest. Written 0 or 1 cycles after its issue it is
+// dropped at issue + 2, and written 2 or 3 cycles after it lands and the walk removes it.
+task automatic test_inval_near_issue();
+  start_test("inval_near_issue", default_mode());
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int delay = -1; delay < 4; delay++) begin
+      bit thread;
+      int unsigned domain;
+      int unsigned set;
+      longint issue;
+      ref_events_t earlier;
+      hlv_train_entry_t entry;
+      thread = (delay + 1) % 2;
+      domain = 40 + 5 * kind + delay + 1;
+      set = 10 * kind + 2 * (delay + 1);
+      // Hits need a line first; the third kind meets a walk that is already running
+      if (kind == 1) train_settled(thread, domain, set, 10'h111, ValueA);
+      if (kind == 2) begin
+        request_walk(64'h1 << 60);
+        idle(3);
+      end
+      earlier = model.events[thread];
+      entry   = lookup_entry(thread, domain, set, 10'h111, ValueB);
+      if (delay < 0) begin
+        walk_command <= 1'b1;
+        walk_command_domains <= 64'h1 << domain;
+      end
+      cycle_push(1'b1, thread, entry);
+      issue = cycle + 1;
+      if (delay < 0) walk_command <= 1'b0;
+      else begin
+        idle(delay);
+        request_walk(64'h1 << domain);
+      end
+      wait_walks();
+      if (delay < 0) begin
+        expect_scenario(last_grant[thread] < issue, $sformatf(
+                        "update of domain %0d not issued with INVAL in its push cycle", domain));
+      end else begin
+        expect_scenario(
+            last_grant[thread] == issue, $sformatf(
+            "update of domain %0d issued in %0d (expected %0d)", domain, last_grant[thread], issue
+            ));
+      end
+      if (delay < 2)
+        expect_scenario(model.events[thread].suppressed == earlier.suppressed + 1, $sformatf(
+                        "update dropped with INVAL %0d cycles after issue", delay));
+      else
+        expect_scenario(model.events[thread].written == earlier.written + 1 && line_way(
+                        thread, set, domain, 10'h111) < 0, $sformatf(
+                        "update written with INVAL %0d cycles after issue, then removed", delay));
+    end
+  end
+  finish_test();
+endtask
+
+// Walk operations meeting allocations of another domain 1 to 4 cycles either side, and a
+// following update in the walk's own cycle
+task automatic test_walk_meets_updates();
+  int offsets[7];
+  offsets = '{-2, -1, 1, 2, 3, 4, 0};
+  start_test("walk_meets_updates", default_mode());
+
+  // Two lines of domain 9 in each set, with the second way least recently trained
+  for (int k = 0; k < 7; k++) begin
+    int unsigned set;
+    bit thread;
+    set = 64 + 8 * k;
+    thread = k[0];
+    train_settled(thread, 9, set, 10'h200, ValueA);
+    train_settled(thread, 9, set, 10'h201, ValueA);
+    train_settled(thread, 9, set, 10'h200, ValueB);
+  end
+
+  walk_hold_set <= 64;
+  request_walk(64'h1 << 9);
+  for (int k = 0; k < 7; k++) begin
+    int unsigned set;
+    int unsigned next_hold;
+    bit thread;
+    int offset;
+    set = 64 + 8 * k;
+    next_hold = (k < 6) ? set + 8 : NumSets + 1;
+    thread = k[0];
+    offset = offsets[k];
+    while (!(walk_active && walk_set == set)) idle(1);
+    idle(WalkWait + 1);
+    if (offset < 0) begin
+      // The walk first, then the update sees its clears
+      walk_hold_set <= next_hold;
+      idle(-offset - 1);
+      cycle_push(1'b1, thread, miss_entry(10, set, 10'h300, ValueC));
+      idle(6);
+      expect_scenario(line_way(thread, set, 10, 10'h300) == 2 * thread, $sformatf(
+                      "allocation %0d cycles after the walk takes a cleared way", -offset));
+    end else if (offset > 0) begin
+      // The update first, then the walk keeps its new line
+      cycle_push(1'b1, thread, miss_entry(10, set, 10'h300, ValueC));
+      idle(offset);
+      walk_hold_set <= next_hold;
+      idle(6);
+      expect_scenario(line_way(thread, set, 10, 10'h300) == 2 * thread + 1, $sformatf(
+                      "allocation %0d cycles before the walk survives it", offset));
+    end else begin
+      // A following update issues beside the walk operation
+      cycle_push(1'b1, thread, miss_entry(10, set, 10'h300, ValueC));
+      cycle_push(1'b1, thread, miss_entry(10, set, 10'h300, ValueD));
+      walk_hold_set <= next_hold;
+      idle(1);
+      expect_scenario(last_grant[thread] == cycle && last_grant[WalkLane] == cycle,
+                      "follower and walk operation issued together");
+      idle(6);
+      expect_scenario(line_way(thread, set, 10, 10'h300) == 2 * thread + 1,
+                      "line of the follower survives the walk");
+    end
+  end
+  walk_hold_set <= -1;
+  wait_walks();
+  finish_test();
+endtask
+
+// Partitioned mode under traffic, then back to shared mode
+task automatic test_partition_clear();
+  start_test("partition_clear", shared_mode(4, 4));
   populate(200);
-  mode <= default_mode();
   busy_percent = 60;
-  request_walk('0, 1'b1);
+  set_mode(default_mode());
   for (int i = 0; i < 300; i++) begin
     int unsigned set;
     set = $urandom_range(NumSets - 1);
     cycle_push(1'b1, i[0], lookup_entry(i[0], 1 + i % 3, set, i % 5, ValueB));
   end
-  wait_walks();
   busy_percent = 0;
   drain();
   for (int set = 0; set < NumSets; set++) begin
     for (int way = 0; way < NumWays; way++) begin
-      if (model.meta[set][way].valid && model.meta[set][way].owner != way / 2)
+      if (model.valid[set][way] && model.owner[set][way] != way / 2)
         error($sformatf("reference kept a line outside its half in set %0d way %0d", set, way));
     end
   end
-  mode <= shared_mode(4, 4);
+  expect_scenario(model.partition_clears == 1, "one partition clear");
+  set_mode(shared_mode(4, 4));
   for (int i = 0; i < 40; i++) train_once(1'b1, 1, 60 + i % 4, 10'h001 + i % 6, ValueC);
+  finish_test();
+endtask
+
+// Updates and allocations issued around a change to partitioned mode, a return to shared
+// mode held until the clear, and a second change right after it
+task automatic test_partition_clear_in_flight();
+  start_test("partition_clear_in_flight", shared_mode(4, 4));
+
+  // Lines outside their owner's half in sets 200 to 207
+  for (int set = 200; set < 208; set++) begin
+    for (int i = 0; i < 2; i++) train_settled(1'b1, 2, set, 10'h040 + i, ValueA);
+    for (int i = 0; i < 2; i++) train_settled(1'b0, 1, set, 10'h050 + i, ValueB);
+  end
+  expect_scenario(model.owns(1'b1, 200, 0) && model.owns(1'b0, 200, 3),
+                  "lines outside their owner's half");
+
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < 14; i++) begin
+      int unsigned set0;
+      int unsigned set1;
+      hlv_train_entry_t entry0;
+      hlv_train_entry_t entry1;
+      set0 = 200 + (i + 4 * round) % 8;
+      set1 = 200 + (i + 3) % 8;
+      // Hits of the old lines and misses that allocate, alternating
+      entry0 = (i % 2 == 0) ? lookup_entry(1'b0, 1, set0, 10'h050 + i % 2, ValueC) :
+          miss_entry(1, set0, 10'h060 + i + 16 * round, ValueC);
+      entry1 = (i % 3 != 1) ? lookup_entry(1'b1, 2, set1, 10'h040 + i % 2, ValueD) :
+          miss_entry(2, set1, 10'h070 + i + 16 * round, ValueD);
+      // Partitioned from cycle a + 1, back to shared written in a + 2 and held to a + 4
+      if (i == 5) set_mode(default_mode());
+      if (i == 7) set_mode(shared_mode(4, 4));
+      if (i == 7) expect_scenario(share_pending, "return to shared held behind the clear");
+      if (round == 1 && i == 10) set_mode(default_mode());
+      if (round == 1 && i == 12) set_mode(shared_mode(4, 4));
+      cycle_push(1'b1, 1'b0, entry0, 1'b1, 1'b1, entry1);
+    end
+    drain();
+  end
+
+  // Allocations issued in a + 1 and a + 2. Each half holds a line of the other thread and
+  // a line of its own whose NRU bit is clear, so only an allocation that sees the clear
+  // takes the freed way.
+  for (int set = 210; set < 212; set++) begin
+    train_settled(1'b1, 2, set, 10'h080, ValueA);
+    for (int i = 1; i < 4; i++) train_settled(1'b0, 1, set, 10'h080 + i, ValueA);
+    train_settled(1'b1, 2, set, 10'h080, ValueB);
+    expect_scenario(model.owns(1'b1, set, 0) && model.owns(1'b0, set, 1
+                    ) && model.nru[set][0] && !model.nru[set][1],
+                    "thread 0 half with a thread 1 line");
+  end
+  for (int set = 212; set < 214; set++) begin
+    for (int i = 0; i < 3; i++) train_settled(1'b1, 2, set, 10'h090 + i, ValueA);
+    train_settled(1'b0, 1, set, 10'h093, ValueA);
+    expect_scenario(model.owns(1'b1, set, 2) && model.owns(1'b0, set, 3
+                    ) && !model.nru[set][2] && model.nru[set][3],
+                    "thread 1 half with a thread 0 line");
+  end
+  cycle_push(1'b1, 1'b0, miss_entry(1, 210, 10'h0a0, ValueC), 1'b1, 1'b1, miss_entry(
+             2, 212, 10'h0b0, ValueD));
+  set_mode(default_mode());
+  cycle_push(1'b1, 1'b0, miss_entry(1, 211, 10'h0a0, ValueC), 1'b1, 1'b1, miss_entry(
+             2, 213, 10'h0b0, ValueD));
+  drain();
+  expect_scenario(line_way(1'b0, 210, 1, 10'h0a0) == 1 && line_way(1'b1, 212, 2, 10'h0b0) == 2,
+                  "allocations issued in a + 1 do not see the clear");
+  expect_scenario(line_way(1'b0, 211, 1, 10'h0a0) == 0 && line_way(1'b1, 213, 2, 10'h0b0) == 3,
+                  "allocations issued in a + 2 take the cleared ways");
+  expect_scenario(model.partition_clears == 4, "four partition clears");
   finish_test();
 endtask
 
@@ -423,7 +735,7 @@ task automatic test_urgency();
   withhold_urgent <= 1'b0;
   idle(30);
   busy_percent = 0;
-  request_walk(64'h2, 1'b0);
+  request_walk(64'h2);
   busy_percent = 100;
   wait_walks();
   busy_percent = 0;
@@ -500,26 +812,20 @@ task automatic test_random(int unsigned seed, int unsigned cycles);
       withhold_urgent <= 1'b0;
     end
 
-    // Mode changes
-    if (i % 200 == 199) begin
+    // Mode changes, with quick returns now and then
+    if (i % 200 == 199 || (i % 200 == 1 && $urandom_range(1))) begin
       if ($urandom_range(1)) current.profile = hlv_profile_e'(!current.profile);
       if ($urandom_range(4) == 0) current.last_value = !current.last_value;
       current.cap[0] = 3'($urandom_range(4));
       current.cap[1] = 3'($urandom_range(4));
-      if (current.sharing == SharingShared && $urandom_range(2) == 0) begin
-        current.sharing = SharingPartitioned;
-        mode <= current;
-        request_walk('0, 1'b1);
-      end else if (current.sharing == SharingPartitioned && !walk_active && !pend_valid) begin
-        current.sharing = SharingShared;
-      end
-      mode <= current;
+      if ($urandom_range(2) != 0) current.sharing = hlv_sharing_e'(!current.sharing);
+      set_mode(current);
     end
     if ($urandom_range(999) < 2 && !walk_active) begin
       bit [NumDomains-1:0] domains;
       domains = '0;
       domains[1+$urandom_range(2)] = 1'b1;
-      request_walk(domains, 1'b0);
+      request_walk(domains);
     end
   end
   withhold <= '0;
@@ -533,11 +839,13 @@ endtask
 initial begin
   string only;
   int unsigned seed;
-  model   = new();
-  passed  = 0;
-  failed  = 0;
-  cycle   = 0;
+  model = new();
+  passed = 0;
+  failed = 0;
+  cycle = 0;
   next_id = 0;
+  sweep_set = -1;
+  walk_hold_set = -1;
   rst_n <= 1'b0;
   push <= '0;
   mode <= default_mode();
@@ -547,12 +855,11 @@ initial begin
   busy_percent = 0;
   test_suppress <= '0;
   walk_command <= 1'b0;
-  walk_command_partition <= 1'b0;
   walk_command_domains <= '0;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
   if (!$value$plusargs("test=%s", only)) only = "";
-  @(posedge clk);
+  step();
 
   if (only == "" || only == "hot_load") test_hot_load();
   if (only == "" || only == "back_to_back") test_back_to_back();
@@ -574,8 +881,12 @@ initial begin
     test_victims(SharingPartitioned);
     test_victims(SharingShared);
   end
+  if (only == "" || only == "victims_same_set") test_victims_same_set();
   if (only == "" || only == "walk_domain") test_walk_domain();
-  if (only == "" || only == "walk_partition") test_walk_partition();
+  if (only == "" || only == "inval_near_issue") test_inval_near_issue();
+  if (only == "" || only == "walk_meets_updates") test_walk_meets_updates();
+  if (only == "" || only == "partition_clear") test_partition_clear();
+  if (only == "" || only == "partition_clear_in_flight") test_partition_clear_in_flight();
   if (only == "" || only == "suppress_queued") test_suppress_queued();
   if (only == "" || only == "suppress_inflight") test_suppress_inflight();
   if (only == "" || only == "urgency") test_urgency();

@@ -1,0 +1,346 @@
+// Line uniqueness proof
+
+module hlv_formal_lines
+  import hlv_pkg::*;
+  import hlv_train_pkg::*;
+#(
+    localparam hlv_cfg_t Cfg = HlvCfgFormal,
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input hlv_mode_t mode_i,
+    input logic init_busy_i,
+    input logic [NumDomains-1:0] suppress_i,
+    input hlv_train_push_t [NumCommitPorts-1:0] push_i,
+    input logic [NumLanes-1:0] lane_grant_i,
+    input logic [NumLanes-1:0] lane_ride_i,
+    input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_free_i,
+    input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
+    input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data_i,
+    input hlv_walk_req_t walk_req_i
+);
+
+  localparam int unsigned SetBits = Cfg.SetBits;
+  localparam int unsigned BankBits = Cfg.BankBits;
+  localparam int unsigned RowBits = hlv_row_bits(Cfg);
+  localparam int unsigned NumSets = 1 << SetBits;
+
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [RowBits-1:0] row_t;
+
+  // Domain and tag of a line. The generation is left free, because it only
+  // decides whether an update that names a way is applied or dropped.
+  typedef struct packed {
+    logic [DomainBits-1:0] domain;
+    logic [TagBits-1:0] tag;
+  } line_key_t;
+
+  // Units under proof
+  hlv_lane_req_t [NumLanes-1:0] lane_req;
+  hlv_lane_value_read_t [NumLanes-1:0] lane_value_read;
+  hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data;
+  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
+  logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en;
+  logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row;
+  hlv_counter_write_t [NumThreads-1:0][NumSlots-1:0] counter_write;
+  logic [NumLanes-1:0][MaxSetBits-1:0] lane_flags_set;
+  hlv_line_flags_t [NumLanes-1:0] lane_flags;
+  hlv_line_change_t [NumLanes-1:0] line_change;
+  hlv_line_flags_t [NumLookupPorts-1:0] lookup_flags;
+  hlv_victim_req_t [NumThreads-1:0] victim_req;
+  hlv_victim_rsp_t [NumThreads-1:0] victim_rsp;
+  hlv_nru_touch_t [NumThreads-1:0] nru_touch;
+  logic [NumThreads-1:0][$clog2(NumWays * NumSets + 1)-1:0] occupancy;
+  logic partition_clear;
+  logic walk_issue;
+  logic walk_busy;
+  hlv_train_event_t [NumThreads-1:0] train_event;
+
+  hlv_train #(
+      .Cfg(Cfg)
+  ) u_train (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (mode_i),
+      .init_busy_i      (init_busy_i),
+      .suppress_i       (suppress_i),
+      .push_i           (push_i),
+      .lane_req_o       (lane_req),
+      .lane_grant_i     (lane_grant_i),
+      .lane_ride_i      (lane_ride_i),
+      .lane_value_read_o(lane_value_read),
+      .meta_rd_data_i   (meta_rd_data),
+      .value_rd_data_i  (value_rd_data_i),
+      .table_write_o    (table_write),
+      .counter_rd_en_o  (counter_rd_en),
+      .counter_rd_row_o (counter_rd_row),
+      .counter_rd_data_i(counter_rd_data_i),
+      .counter_write_o  (counter_write),
+      .lane_flags_set_o (lane_flags_set),
+      .lane_flags_i     (lane_flags),
+      .line_change_o    (line_change),
+      .victim_req_o     (victim_req),
+      .victim_rsp_i     (victim_rsp),
+      .nru_touch_o      (nru_touch),
+      .walk_req_i       (walk_req_i),
+      .walk_issue_o     (walk_issue),
+      .walk_busy_o      (walk_busy),
+      .train_event_o    (train_event)
+  );
+
+  hlv_alloc #(
+      .Cfg(Cfg)
+  ) u_alloc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_flags_set_i('0),
+      .lookup_flags_o    (lookup_flags),
+      .lane_flags_set_i  (lane_flags_set),
+      .lane_flags_o      (lane_flags),
+      .line_change_i     (line_change),
+      .partition_clear_i (partition_clear),
+      .victim_req_i      (victim_req),
+      .victim_rsp_o      (victim_rsp),
+      .nru_touch_i       (nru_touch),
+      .occupancy_o       (occupancy)
+  );
+
+  // Start from reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Keep the initialization sweep to the cycles after reset, when the VPQ is empty
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else if (!init_busy_i) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!(init_done_q && init_busy_i));
+      for (int port = 0; port < NumCommitPorts; port++) begin
+        assume (!(init_busy_i && push_i[port].valid));
+      end
+    end
+  end
+
+  // Take sets within the configuration, as the VPQ and the walk give them
+  always_comb begin
+    if (rst_ni) begin
+      for (int port = 0; port < NumCommitPorts; port++) begin
+        assume (32'(push_i[port].entry.set) < NumSets);
+      end
+      assume (32'(walk_req_i.set) < NumSets);
+    end
+  end
+
+  // Sequence the sharing mode as hlv_ctx does. Partitioned mode takes effect at
+  // once and the lines outside their owner's half are cleared two cycles later.
+  // Shared mode returns only after that clear.
+  logic shared;
+  logic shared_q;
+  logic [1:0] fell_q;
+
+  assign shared = (mode_i.sharing == SharingShared);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_q <= 1'b0;
+      fell_q   <= '0;
+    end else begin
+      shared_q <= shared;
+      fell_q   <= {fell_q[0], shared_q && !shared};
+    end
+  end
+
+  assign partition_clear = fell_q[1];
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!shared || (fell_q == '0));
+    end
+  end
+
+  // Grant only requests, as the arbiter does, and never one read port twice:
+  // a walk operation holds every port of its bank in both copies
+  logic [NumThreads-1:0] lane_reads;
+  logic walk_granted;
+
+  always_comb begin
+    walk_granted = lane_grant_i[WalkLane] && lane_req[WalkLane].valid;
+    for (int lane = 0; lane < NumThreads; lane++) begin
+      lane_reads[lane] = lane_grant_i[lane] && lane_req[lane].read;
+    end
+    if (rst_ni) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        assume (!lane_grant_i[lane] || lane_req[lane].valid);
+        assume (!lane_ride_i[lane] || (lane_grant_i[lane] && lane_req[lane].read));
+      end
+      assume (!lane_ride_i[WalkLane]);
+      for (int lane = 0; lane < NumThreads; lane++) begin
+        assume (!(walk_granted && lane_reads[lane] &&
+                  bank_t'(lane_req[lane].bank) == bank_t'(lane_req[WalkLane].bank)));
+      end
+    end
+  end
+
+  // Model the domain and tag fields of both copies, written by the table writes
+  line_key_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] line_key_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          if (table_write[copy][half_bank].meta_en[way]) begin
+            line_key_q[copy][{row_t'(table_write[copy][half_bank].row), bank_t'(half_bank / 2)}][
+                (half_bank % 2) * WaysPerHalf + way] <= '{
+                domain: table_write[copy][half_bank].meta[way].domain,
+                tag: table_write[copy][half_bank].meta[way].tag
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // Serve the reads a cycle later. A read of a row written at the same edge,
+  // a way outside the halves read and the other fields return free data.
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] read_en;
+  row_t [NumReadCopies-1:0][NumHalfBanks-1:0] read_row;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] read_en_q;
+  row_t [NumReadCopies-1:0][NumHalfBanks-1:0] read_row_q;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] collide_q;
+
+  always_comb begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        read_en[copy][half_bank]  = 1'b0;
+        read_row[copy][half_bank] = '0;
+        if (lane_reads[copy] && bank_t'(lane_req[copy].bank) == bank_t'(half_bank / 2) &&
+            lane_req[copy].halves[half_bank%2]) begin
+          read_en[copy][half_bank]  = 1'b1;
+          read_row[copy][half_bank] = row_t'(lane_req[copy].row);
+        end
+        if (walk_granted && bank_t'(lane_req[WalkLane].bank) == bank_t'(half_bank / 2)) begin
+          read_en[copy][half_bank]  = 1'b1;
+          read_row[copy][half_bank] = row_t'(lane_req[WalkLane].row);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_en_q  <= '0;
+      read_row_q <= '0;
+      collide_q  <= '0;
+    end else begin
+      read_en_q  <= read_en;
+      read_row_q <= read_row;
+      for (int copy = 0; copy < NumReadCopies; copy++) begin
+        for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+          for (int way = 0; way < WaysPerHalf; way++) begin
+            collide_q[copy][half_bank][way] <= table_write[copy][half_bank].meta_en[way] &&
+                row_t'(table_write[copy][half_bank].row) == read_row[copy][half_bank];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          line_key_t key;
+          meta_rd_data[copy][half_bank][way] = meta_free_i[copy][half_bank][way];
+          if (read_en_q[copy][half_bank] && !collide_q[copy][half_bank][way]) begin
+            key = line_key_q[copy][{read_row_q[copy][half_bank], bank_t'(half_bank / 2)}][
+                (half_bank % 2) * WaysPerHalf + way];
+            meta_rd_data[copy][half_bank][way].domain = key.domain;
+            meta_rd_data[copy][half_bank][way].tag = key.tag;
+          end
+        end
+      end
+    end
+  end
+
+  // Find two valid lines of one owner with the same domain and tag in a set
+  logic [NumSets-1:0][NumWays-1:0] line_valid;
+  logic [NumSets-1:0][NumWays-1:0] line_owner;
+  logic duplicate;
+  logic shared_key;
+  logic full_set;
+
+  assign line_valid = u_alloc.valid_q;
+  assign line_owner = u_alloc.owner_q;
+
+  always_comb begin
+    duplicate  = 1'b0;
+    shared_key = 1'b0;
+    full_set   = 1'b0;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int first = 0; first < NumWays; first++) begin
+        for (int second = first + 1; second < NumWays; second++) begin
+          logic same_key;
+          same_key = line_valid[set][first] && line_valid[set][second] &&
+              line_key_q[line_owner[set][first]][set][first] ==
+              line_key_q[line_owner[set][second]][set][second];
+          if (same_key && line_owner[set][first] == line_owner[set][second]) begin
+            duplicate = 1'b1;
+          end
+          if (same_key && line_owner[set][first] != line_owner[set][second]) begin
+            shared_key = 1'b1;
+          end
+        end
+      end
+      if (line_valid[set] == '1 && (line_owner[set] == '0 || line_owner[set] == '1)) begin
+        full_set = 1'b1;
+      end
+    end
+  end
+
+  // A thread never holds two valid lines of one domain and tag in a set
+  a_one_line_per_key :
+  assert property (@(posedge clk_i) !rst_ni || !duplicate);
+
+  // Reach the same key in both threads, a set full of one thread's lines, and an
+  // update that finds the line an older update of its thread is still allocating
+  c_key_in_both_threads :
+  cover property (@(posedge clk_i) rst_ni && shared_key);
+
+  c_full_set :
+  cover property (@(posedge clk_i) rst_ni && full_set);
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
+    c_found_in_flight :
+    cover property (@(posedge clk_i) rst_ni &&
+        u_train.g_thread[thread].u_lane.s1_valid_q &&
+        !u_train.g_thread[thread].u_lane.s1_op_q.entry.hit &&
+        u_train.g_thread[thread].u_lane.s1_found &&
+        u_train.g_thread[thread].u_lane.s2_valid_q &&
+        u_train.g_thread[thread].u_lane.s2_allocate_q &&
+        u_train.g_thread[thread].u_lane.s2_set_q ==
+        u_train.g_thread[thread].u_lane.s1_op_q.entry.set &&
+        u_train.g_thread[thread].u_lane.s2_domain_q ==
+        u_train.g_thread[thread].u_lane.s1_op_q.entry.domain &&
+        u_train.g_thread[thread].u_lane.s2_tag_q ==
+        u_train.g_thread[thread].u_lane.s1_op_q.entry.tag);
+  end
+
+endmodule
