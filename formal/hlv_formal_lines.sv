@@ -199,16 +199,24 @@ module hlv_formal_lines
     end
   end
 
-  // Model the domain and tag fields of both copies, written by the table writes
-  line_key_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] line_key_q;
+  // Watch one set, chosen freely at the start. Every set is read and written
+  // alike, so the rule holds for all sets when it holds for any one of them.
+  logic [SetBits-1:0] watch_set_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_set_q <= watch_set_q;
+  end
+
+  // Model the domain and tag fields of the watched set in both copies
+  line_key_t [NumReadCopies-1:0][NumWays-1:0] line_key_q;
 
   always_ff @(posedge clk_i) begin
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
         for (int way = 0; way < WaysPerHalf; way++) begin
-          if (table_write[copy][half_bank].meta_en[way]) begin
-            line_key_q[copy][{row_t'(table_write[copy][half_bank].row), bank_t'(half_bank / 2)}][
-                (half_bank % 2) * WaysPerHalf + way] <= '{
+          if (table_write[copy][half_bank].meta_en[way] &&
+              {row_t'(table_write[copy][half_bank].row), bank_t'(half_bank / 2)} == watch_set_q) begin
+            line_key_q[copy][(half_bank%2)*WaysPerHalf+way] <= '{
                 domain: table_write[copy][half_bank].meta[way].domain,
                 tag: table_write[copy][half_bank].meta[way].tag
             };
@@ -218,8 +226,9 @@ module hlv_formal_lines
     end
   end
 
-  // Serve the reads a cycle later. A read of a row written at the same edge,
-  // a way outside the halves read and the other fields return free data.
+  // Serve the reads a cycle later. A read of another set, of a row written at
+  // the same edge, of a way outside the halves read and the other fields
+  // return free data.
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] read_en;
   row_t [NumReadCopies-1:0][NumHalfBanks-1:0] read_row;
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] read_en_q;
@@ -269,9 +278,9 @@ module hlv_formal_lines
         for (int way = 0; way < WaysPerHalf; way++) begin
           line_key_t key;
           meta_rd_data[copy][half_bank][way] = meta_free_i[copy][half_bank][way];
-          if (read_en_q[copy][half_bank] && !collide_q[copy][half_bank][way]) begin
-            key = line_key_q[copy][{read_row_q[copy][half_bank], bank_t'(half_bank / 2)}][
-                (half_bank % 2) * WaysPerHalf + way];
+          if (read_en_q[copy][half_bank] && !collide_q[copy][half_bank][way] &&
+              {read_row_q[copy][half_bank], bank_t'(half_bank / 2)} == watch_set_q) begin
+            key = line_key_q[copy][(half_bank%2)*WaysPerHalf+way];
             meta_rd_data[copy][half_bank][way].domain = key.domain;
             meta_rd_data[copy][half_bank][way].tag = key.tag;
           end
@@ -280,44 +289,83 @@ module hlv_formal_lines
     end
   end
 
-  // Find two valid lines of one owner with the same domain and tag in a set
-  logic [NumSets-1:0][NumWays-1:0] line_valid;
-  logic [NumSets-1:0][NumWays-1:0] line_owner;
+  // Find two valid lines of one owner with the same domain and tag in the set
+  logic [NumWays-1:0] line_valid;
+  logic [NumWays-1:0] line_owner;
   logic duplicate;
   logic shared_key;
   logic full_set;
 
-  assign line_valid = u_alloc.valid_q;
-  assign line_owner = u_alloc.owner_q;
+  assign line_valid = u_alloc.valid_q[watch_set_q];
+  assign line_owner = u_alloc.owner_q[watch_set_q];
 
   always_comb begin
     duplicate  = 1'b0;
     shared_key = 1'b0;
-    full_set   = 1'b0;
-    for (int set = 0; set < NumSets; set++) begin
-      for (int first = 0; first < NumWays; first++) begin
-        for (int second = first + 1; second < NumWays; second++) begin
-          logic same_key;
-          same_key = line_valid[set][first] && line_valid[set][second] &&
-              line_key_q[line_owner[set][first]][set][first] ==
-              line_key_q[line_owner[set][second]][set][second];
-          if (same_key && line_owner[set][first] == line_owner[set][second]) begin
-            duplicate = 1'b1;
-          end
-          if (same_key && line_owner[set][first] != line_owner[set][second]) begin
-            shared_key = 1'b1;
-          end
+    for (int first = 0; first < NumWays; first++) begin
+      for (int second = first + 1; second < NumWays; second++) begin
+        logic same_key;
+        same_key = line_valid[first] && line_valid[second] &&
+            line_key_q[line_owner[first]][first] == line_key_q[line_owner[second]][second];
+        if (same_key && line_owner[first] == line_owner[second]) begin
+          duplicate = 1'b1;
+        end
+        if (same_key && line_owner[first] != line_owner[second]) begin
+          shared_key = 1'b1;
         end
       end
-      if (line_valid[set] == '1 && (line_owner[set] == '0 || line_owner[set] == '1)) begin
-        full_set = 1'b1;
-      end
     end
+    full_set = line_valid == '1 && (line_owner == '0 || line_owner == '1);
   end
 
   // A thread never holds two valid lines of one domain and tag in a set
   a_one_line_per_key :
   assert property (@(posedge clk_i) !rst_ni || !duplicate);
+
+  // Keep every line in its owner's half once partitioned mode has settled
+  localparam logic [NumWays-1:0] WayHalf = 4'b1100;
+
+  logic settled;
+
+  assign settled = !shared && !shared_q && (fell_q == '0);
+
+  a_lines_in_own_half :
+  assert property (@(posedge clk_i) !rst_ni || !settled ||
+      (line_valid & (line_owner ^ WayHalf)) == '0);
+
+  // Keep the words an update holds in S2 equal to its own copy in the ways it
+  // read, so that a follower starts from the copy as written
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_word
+    logic [NumWays-1:0] read_s2_q;
+    logic [NumWays-1:0] word_agrees;
+
+    always_ff @(posedge clk_i) begin
+      if (u_train.g_thread[thread].u_lane.s1_valid_q) begin
+        read_s2_q <= u_train.g_thread[thread].u_lane.s1_read;
+      end
+    end
+
+    always_comb begin
+      for (int way = 0; way < NumWays; way++) begin
+        word_agrees[way] = !read_s2_q[way] ||
+            (u_train.g_thread[thread].u_lane.s2_word_q[way].domain == line_key_q[thread][way].domain &&
+             u_train.g_thread[thread].u_lane.s2_word_q[way].tag == line_key_q[thread][way].tag);
+      end
+    end
+
+    // An update of a line carries the domain and tag of the word it writes
+    a_update_own_key :
+    assert property (@(posedge clk_i) !rst_ni || !u_train.g_thread[thread].u_lane.s2_valid_q ||
+        u_train.g_thread[thread].u_lane.s2_allocate_q ||
+        (u_train.g_thread[thread].u_lane.s2_old_meta.domain ==
+         u_train.g_thread[thread].u_lane.s2_domain_q &&
+         u_train.g_thread[thread].u_lane.s2_old_meta.tag ==
+         u_train.g_thread[thread].u_lane.s2_tag_q));
+
+    a_word_from_copy :
+    assert property (@(posedge clk_i) !rst_ni || !u_train.g_thread[thread].u_lane.s2_busy_q ||
+        u_train.g_thread[thread].u_lane.s2_set_q[SetBits-1:0] != watch_set_q || word_agrees == '1);
+  end
 
   // Reach the same key in both threads, a set full of one thread's lines, and an
   // update that finds the line an older update of its thread is still allocating
@@ -335,6 +383,7 @@ module hlv_formal_lines
         u_train.g_thread[thread].u_lane.s1_found &&
         u_train.g_thread[thread].u_lane.s2_valid_q &&
         u_train.g_thread[thread].u_lane.s2_allocate_q &&
+        u_train.g_thread[thread].u_lane.s2_set_q[SetBits-1:0] == watch_set_q &&
         u_train.g_thread[thread].u_lane.s2_set_q ==
         u_train.g_thread[thread].u_lane.s1_op_q.entry.set &&
         u_train.g_thread[thread].u_lane.s2_domain_q ==

@@ -31,7 +31,11 @@ module hlv_alloc
   // Half of each way: ways 0 and 1 belong to thread 0 in partitioned mode
   localparam logic [NumWays-1:0] WayHalf = 4'b1100;
 
+  localparam int unsigned LowBits = SetBits / 2;
+  localparam int unsigned HighBits = SetBits - LowBits;
+
   typedef logic [SetBits-1:0] set_t;
+  typedef logic [NumSets-1:0] set_mask_t;
 
   // Victim held while its operation is in S2 and S3
   typedef struct packed {
@@ -54,6 +58,8 @@ module hlv_alloc
 
   // Changes of this cycle
   set_t            [  NumLanes-1:0]                    change_set;
+  set_mask_t       [  NumLanes-1:0]                    change_hit;
+  logic            [  NumLanes-1:0][      NumSets-1:0][NumWays-1:0] change_ways;
   logic            [  NumLanes-1:0][      NumWays-1:0] alloc_ways;
   logic            [   NumWays-1:0]                    walk_clear;
   logic            [   NumWays-1:0]                    walk_taken;
@@ -76,12 +82,32 @@ module hlv_alloc
   logic            [NumThreads-1:0][      NumWays-1:0] held_ways;
   logic            [NumThreads-1:0][      NumWays-1:0] candidates;
   logic            [NumThreads-1:0][      NumWays-1:0] first_pick;
+  logic            [NumThreads-1:0][      NumWays-1:0] victim_nru;
   logic            [NumThreads-1:0]                    first_refuse;
 
   // NRU touches
   set_t            [NumThreads-1:0]                    touch_set;
+  set_mask_t       [NumThreads-1:0]                    touch_hit;
   logic                                                same_set;
   logic            [NumThreads-1:0][      NumWays-1:0] touched;
+
+  // One-hot set, decoded from two halves of the index so that every set
+  // needs one gate rather than its own compare
+  function automatic set_mask_t decode_set(set_t set);
+    logic [(1<<LowBits)-1:0] low;
+    logic [(1<<HighBits)-1:0] high;
+    set_mask_t result;
+    for (int index = 0; index < (1 << LowBits); index++) begin
+      low[index] = set[LowBits-1:0] == LowBits'(index);
+    end
+    for (int index = 0; index < (1 << HighBits); index++) begin
+      high[index] = set[SetBits-1:LowBits] == HighBits'(index);
+    end
+    for (int index = 0; index < NumSets; index++) begin
+      result[index] = high[index>>LowBits] && low[index%(1<<LowBits)];
+    end
+    return result;
+  endfunction
 
   // Lowest way of a mask
   function automatic logic [1:0] first_way(logic [NumWays-1:0] mask);
@@ -182,18 +208,22 @@ module hlv_alloc
     end
   end
 
-  // Apply the changes at the end of the cycle
+  // Apply the changes at the end of the cycle, in the order of landed_flags
   always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      change_hit[lane] = decode_set(change_set[lane]);
+    end
     for (int set = 0; set < NumSets; set++) begin
-      {valid_d[set], owner_d[set]} = landed_flags(
-        set_t'(set),
-        valid_q[set],
-        owner_q[set],
-        change_set,
-        alloc_ways,
-        walk_clear,
-        partition_clear_i
-      );
+      for (int lane = 0; lane < NumThreads; lane++) begin
+        change_ways[lane][set] = alloc_ways[lane] & {NumWays{change_hit[lane][set]}};
+      end
+      change_ways[WalkLane][set] = walk_clear & {NumWays{change_hit[WalkLane][set]}};
+      valid_d[set] = (valid_q[set] & ~change_ways[WalkLane][set]) | change_ways[0][set] |
+          change_ways[1][set];
+      owner_d[set] = (owner_q[set] & ~change_ways[0][set]) | change_ways[1][set];
+      if (partition_clear_i) begin
+        valid_d[set] &= ~(owner_d[set] ^ WayHalf);
+      end
     end
   end
 
@@ -302,10 +332,9 @@ module hlv_alloc
       end
       candidates[thread] = allowed[thread] & ~held_ways[thread];
       first_refuse[thread] = candidates[thread] == '0;
+      victim_nru[thread] = nru_q[victim_req_i[thread].set[SetBits-1:0]];
       first_pick[thread] = NumWays'(1) << pick_way(
-        candidates[thread],
-        victim_req_i[thread].way_valid,
-        nru_q[victim_req_i[thread].set[SetBits-1:0]]
+        candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]
       );
     end
   end
@@ -323,14 +352,12 @@ module hlv_alloc
         victim_rsp_o[thread].way = pick_way(
           candidates[thread] & ~first_pick[1-thread],
           victim_req_i[thread].way_valid,
-          nru_q[victim_req_i[thread].set[SetBits-1:0]]
+          victim_nru[thread]
         );
       end else begin
         victim_rsp_o[thread].refuse = victim_req_i[thread].valid && first_refuse[thread];
         victim_rsp_o[thread].way = pick_way(
-          candidates[thread],
-          victim_req_i[thread].way_valid,
-          nru_q[victim_req_i[thread].set[SetBits-1:0]]
+          candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]
         );
       end
     end
@@ -363,12 +390,16 @@ module hlv_alloc
     touched[0] = touch(nru_q[touch_set[0]], nru_touch_i[0].way, nru_touch_i[0].allowed);
     touched[1] = touch(same_set ? touched[0] : nru_q[touch_set[1]], nru_touch_i[1].way,
                        nru_touch_i[1].allowed);
-    nru_d = nru_q;
-    if (nru_touch_i[0].valid) begin
-      nru_d[touch_set[0]] = touched[0];
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      touch_hit[thread] = nru_touch_i[thread].valid ? decode_set(touch_set[thread]) : '0;
     end
-    if (nru_touch_i[1].valid) begin
-      nru_d[touch_set[1]] = touched[1];
+    for (int set = 0; set < NumSets; set++) begin
+      nru_d[set] = nru_q[set];
+      if (touch_hit[1][set]) begin
+        nru_d[set] = touched[1];
+      end else if (touch_hit[0][set]) begin
+        nru_d[set] = touched[0];
+      end
     end
   end
 

@@ -11,9 +11,8 @@ module hlv_conf
     input logic clk_i,
     input logic rst_ni,
     input hlv_conf_req_t [NumLookupPorts-1:0] conf_req_i,
-    input hlv_values_t [NumLookupPorts-1:0] conf_values_i,
     output logic [NumLookupPorts-1:0] conf_predict_o,
-    output logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value_o,
+    output logic [NumLookupPorts-1:0][SlotBits-1:0] conf_slot_o,
     output logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_en_o,
     output logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0][CounterRowBits-1:0] counter_rd_row_o,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_data_i,
@@ -171,14 +170,16 @@ module hlv_conf
     end
   end
 
-  // Select the winner's value
+  // Encode the winning slot. The lookup selects its value, so that the hit
+  // row is multiplexed once per port.
   always_comb begin
     for (int unsigned port = 0; port < NumLookupPorts; port++) begin
       conf_predict_o[port] = predict[port];
-      conf_value_o[port]   = '0;
+      conf_slot_o[port] = '0;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        conf_value_o[port] |= {ValueBits{predict[port] && winner[port][slot]}} &
-            conf_values_i[port][slot];
+        if (winner[port][slot]) begin
+          conf_slot_o[port] |= SlotBits'(slot);
+        end
       end
     end
   end
@@ -210,9 +211,9 @@ module hlv_conf
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         conf_predict_o[port] |-> valid_q[port] && winner_counter >= threshold);
 
-    // Give no value without a prediction
+    // Name the one winning slot
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !conf_predict_o[port] |-> conf_value_o[port] == '0);
+        valid_q[port] |-> winner[port][conf_slot_o[port]]);
 
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_assert_slot
       logic tie_below;

@@ -36,9 +36,8 @@ module hlv_lookup
     output logic [NumLookupPorts-1:0][MaxSetBits-1:0] flags_set_o,
     input hlv_line_flags_t [NumLookupPorts-1:0] flags_i,
     output hlv_conf_req_t [NumLookupPorts-1:0] conf_req_o,
-    output hlv_values_t [NumLookupPorts-1:0] conf_values_o,
     input logic [NumLookupPorts-1:0] conf_predict_i,
-    input logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value_i,
+    input logic [NumLookupPorts-1:0][SlotBits-1:0] conf_slot_i,
     output hlv_lookup_event_t [NumLookupPorts-1:0] lookup_event_o
 );
 
@@ -85,6 +84,7 @@ module hlv_lookup
     logic [VpqIdxBits-1:0] vpq_idx;
     logic [WayBits-1:0] way;
     logic [GenBits-1:0] gen;
+    half_bank_t half_bank;
   } c2_data_t;
 
   // Pipeline control of one lookup
@@ -413,19 +413,16 @@ module hlv_lookup
 
   // C1 to C2 registers
 
-  stage_ctrl_t [NumLookupPorts-1:0]                                      ctrl_c2_q;
-  logic        [NumLookupPorts-1:0]                                      hit_c2_q;
-  logic        [NumLookupPorts-1:0][NumReadCopies-1:0][NumHalfBanks-1:0] read_select_c2_q;
-  logic        [NumLookupPorts-1:0][NumReadCopies-1:0]                   fwd_select_c2_q;
-  c2_data_t    [NumLookupPorts-1:0]                                      data_c2_q;
+  stage_ctrl_t [NumLookupPorts-1:0] ctrl_c2_q;
+  logic        [NumLookupPorts-1:0] hit_c2_q;
+  logic        [NumLookupPorts-1:0] value_fwd_c2_q;
+  c2_data_t    [NumLookupPorts-1:0] data_c2_q;
 
-  // Select the value source of each hit in C1, so that C2 only merges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_c2_q <= '0;
       hit_c2_q <= '0;
-      read_select_c2_q <= '0;
-      fwd_select_c2_q <= '0;
+      value_fwd_c2_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLookupPorts; p++) begin
         ctrl_c2_q[p].valid <= ctrl_c1_q[p].valid && !kill_c1[p];
@@ -433,13 +430,7 @@ module hlv_lookup
         ctrl_c2_q[p].granted <= ctrl_c1_q[p].granted;
         ctrl_c2_q[p].reason <= ctrl_c1_q[p].reason;
         hit_c2_q[p] <= hit_c1[p];
-        read_select_c2_q[p] <= '0;
-        fwd_select_c2_q[p] <= '0;
-        if (hit_c1[p] && value_fwd_c1[p]) begin
-          fwd_select_c2_q[p][data_c1_q[p].thread] <= 1'b1;
-        end else if (hit_c1[p]) begin
-          read_select_c2_q[p][data_c1_q[p].thread][hit_half_bank_c1[p]] <= 1'b1;
-        end
+        value_fwd_c2_q[p] <= hit_c1[p] && value_fwd_c1[p];
       end
     end
   end
@@ -451,36 +442,33 @@ module hlv_lookup
       data_c2_q[p].vpq_idx <= data_c1_q[p].vpq_idx;
       data_c2_q[p].way <= hit_way_c1[p];
       data_c2_q[p].gen <= hit_meta_c1[p].gen;
+      data_c2_q[p].half_bank <= hit_half_bank_c1[p];
     end
   end
 
   // C2: values, prediction, VPQ result and response
 
-  logic        [NumLookupPorts-1:0] kill_c2;
-  logic        [NumLookupPorts-1:0] predicted_c2;
-  lookup_rsp_t [NumLookupPorts-1:0] rsp_c2;
-  lookup_rsp_t [NumLookupPorts-1:0] rsp_q;
-  logic        [NumLookupPorts-1:0] rsp_thread_q;
+  hlv_values_t [NumLookupPorts-1:0]                row_c2;
+  logic        [NumLookupPorts-1:0][ValueBits-1:0] value_c2;
+  logic        [NumLookupPorts-1:0]                kill_c2;
+  logic        [NumLookupPorts-1:0]                predicted_c2;
+  lookup_rsp_t [NumLookupPorts-1:0]                rsp_c2;
+  lookup_rsp_t [NumLookupPorts-1:0]                rsp_q;
+  logic        [NumLookupPorts-1:0]                rsp_thread_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
-      // Merge the hit row from its read port, or the own lane's C1 write that
-      // met the read
-      conf_values_o[p] = '0;
-      for (int unsigned c = 0; c < NumReadCopies; c++) begin
-        for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-          if (read_select_c2_q[p][c][hb]) begin
-            conf_values_o[p] |= value_rd_data_i[c][hb];
-          end
-        end
-        if (fwd_select_c2_q[p][c]) begin
-          conf_values_o[p] |= copy_values_q[c];
-        end
-      end
-
       kill_c2[p] = flush_req_i[data_c2_q[p].thread].valid &&
           hlv_rob_squashed(data_c2_q[p].rob_id, flush_req_i[data_c2_q[p].thread].rob_id);
       predicted_c2[p] = ctrl_c2_q[p].admitted && hit_c2_q[p] && conf_predict_i[p];
+
+      // Take the hit row from its read port, or from the own lane's C1 write
+      // that met the read, then the winning slot, which comes last
+      row_c2[p] = value_rd_data_i[data_c2_q[p].thread][data_c2_q[p].half_bank];
+      if (value_fwd_c2_q[p]) begin
+        row_c2[p] = copy_values_q[data_c2_q[p].thread];
+      end
+      value_c2[p] = predicted_c2[p] ? row_c2[p][conf_slot_i[p]] : '0;
 
       // Record the outcome in the VPQ entry
       vpq_result_o[p].valid = ctrl_c2_q[p].valid && ctrl_c2_q[p].admitted && !kill_c2[p];
@@ -489,7 +477,7 @@ module hlv_lookup
       vpq_result_o[p].result.way = data_c2_q[p].way;
       vpq_result_o[p].result.gen = data_c2_q[p].gen;
       vpq_result_o[p].result.predicted = predicted_c2[p];
-      vpq_result_o[p].result.value = conf_value_i[p];
+      vpq_result_o[p].result.value = value_c2[p];
 
       // Build the response
       rsp_c2[p] = '0;
@@ -509,7 +497,7 @@ module hlv_lookup
       rsp_c2[p].vpq_valid = ctrl_c2_q[p].admitted;
       rsp_c2[p].vpq_idx = ctrl_c2_q[p].admitted ? data_c2_q[p].vpq_idx : '0;
       rsp_c2[p].rob_id = data_c2_q[p].rob_id;
-      rsp_c2[p].value = conf_value_i[p];
+      rsp_c2[p].value = value_c2[p];
       if (!rsp_c2[p].valid) begin
         rsp_c2[p] = '0;
       end
@@ -713,11 +701,9 @@ module hlv_lookup
         vpq_result_o[p].valid |->
         expect_entry_q[p][1] && vpq_result_o[p].idx == expect_idx_q[p][1]);
 
-    // The confidence unit gives a value only with a prediction, so the value
-    // needs no gate here
     a_value_only_predicted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !predicted_c2[p] |-> conf_value_i[p] == '0);
+        lookup_rsp_o[p].valid && !lookup_rsp_o[p].predicted |-> lookup_rsp_o[p].value == '0);
 
     a_prediction_reason :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,6 +7,7 @@ package hlv_pkg;
   localparam int unsigned NumWays = 4;
   localparam int unsigned WaysPerHalf = 2;
   localparam int unsigned NumSlots = 4;
+  localparam int unsigned SlotBits = $clog2(NumSlots);
   localparam int unsigned HistBits = 10;
   localparam int unsigned TagBits = 10;
   localparam int unsigned GenBits = 4;

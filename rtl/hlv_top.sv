@@ -129,9 +129,8 @@ module hlv_top
 
   // Lookup to confidence
   hlv_conf_req_t [NumLookupPorts-1:0] conf_req;
-  hlv_values_t [NumLookupPorts-1:0] conf_values;
   logic [NumLookupPorts-1:0] conf_predict;
-  logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value;
+  logic [NumLookupPorts-1:0][SlotBits-1:0] conf_slot;
 
   // Training to allocation
   hlv_victim_req_t [NumThreads-1:0] victim_req;
@@ -226,9 +225,8 @@ module hlv_top
       .flags_set_o      (lookup_flags_set),
       .flags_i          (lookup_flags),
       .conf_req_o       (conf_req),
-      .conf_values_o    (conf_values),
       .conf_predict_i   (conf_predict),
-      .conf_value_i     (conf_value),
+      .conf_slot_i      (conf_slot),
       .lookup_event_o   (lookup_event)
   );
 
@@ -238,9 +236,8 @@ module hlv_top
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .conf_req_i       (conf_req),
-      .conf_values_i    (conf_values),
       .conf_predict_o   (conf_predict),
-      .conf_value_o     (conf_value),
+      .conf_slot_o      (conf_slot),
       .counter_rd_en_o  (lookup_counter_rd_en),
       .counter_rd_row_o (lookup_counter_rd_row),
       .counter_rd_data_i(lookup_counter_rd_data),

@@ -123,6 +123,8 @@ module hlv_train_lane
   hlv_train_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .set_i    (s1_op_q.entry.set),
       .array_i  (s1_array),
       .landed_i (landed_meta_o),
@@ -311,6 +313,8 @@ module hlv_train_lane
   end
 
   hlv_train_update u_update (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .old_meta_i  (s2_old_meta),
       .old_values_i(s2_old_values),
       .value_i     (s2_value_q),

@@ -6,6 +6,8 @@ module hlv_train_snoop
 #(
     parameter hlv_cfg_t Cfg = HlvCfgDefault
 ) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     input  logic                  [MaxSetBits-1:0] set_i,
     input  hlv_meta_t             [   NumWays-1:0] array_i,
     input  hlv_train_meta_write_t                  landed_i,
@@ -34,5 +36,22 @@ module hlv_train_snoop
       end
     end
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A lane decision names exactly the one way it writes
+  a_pending_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_i.valid && !pending_i.clear |-> $onehot(
+      pending_i.ways
+  ));
+
+  a_write_one_set_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      landing_i.en
+  ) && $onehot0(
+      landed_i.en
+  ));
+`endif
 
 endmodule

@@ -3,6 +3,8 @@
 module hlv_train_update
   import hlv_pkg::*;
 (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     input  hlv_meta_t                    old_meta_i,
     input  hlv_values_t                  old_values_i,
     input  logic        [ ValueBits-1:0] value_i,
@@ -62,5 +64,40 @@ module hlv_train_update
       end
     end
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NumSlots-1:0] held;
+
+  // Find the actual value among the valid slots after the update
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      held[slot] = (CountBits'(slot) <= meta_o.count_m1) && (values_o[slot] == value_i);
+    end
+  end
+
+  a_actual_value_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held != '0);
+
+  a_matched_compared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (matched_o & ~compared_o) == '0);
+
+  a_new_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocate_i |-> meta_o.count_m1 == '0 && meta_o.hist == '0 && meta_o.domain == domain_i &&
+      meta_o.tag == tag_i && meta_o.gen == old_meta_i.gen + 1'b1);
+
+  // An update keeps the identity of its line and adds at most one value
+  a_update_keeps_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !allocate_i |-> meta_o.domain == old_meta_i.domain && meta_o.tag == old_meta_i.tag &&
+      meta_o.gen == old_meta_i.gen && (meta_o.count_m1 == old_meta_i.count_m1 ||
+      meta_o.count_m1 == old_meta_i.count_m1 + 1'b1));
+
+  a_last_value_slot_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_value_i |-> compared_o[NumSlots-1:1] == '0 && values_o[NumSlots-1:1] ==
+      old_values_i[NumSlots-1:1]);
+`endif
 
 endmodule

@@ -69,6 +69,8 @@ module hlv_train_walk
     hlv_train_snoop #(
         .Cfg(Cfg)
     ) u_snoop (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .set_i    (s1_set_q),
         .array_i  (s1_array[copy]),
         .landed_i (landed_meta_i[copy]),

@@ -304,6 +304,7 @@ module tb_top;
   `include "hlv_tests_train.svh"
   `include "hlv_tests_lookup.svh"
   `include "hlv_tests_order.svh"
+  `include "hlv_tests_reads.svh"
 
   // Test selection
   initial begin

@@ -564,6 +564,7 @@ task automatic run_test(string name);
       if (!found) run_train_test(name, found);
       if (!found) run_lookup_test(name, found);
       if (!found) run_order_test(name, found);
+      if (!found) run_reads_test(name, found);
       if (found) return;
       test_check(0, $sformatf("unknown test %s", name));
       finish_test();

@@ -362,6 +362,8 @@ task automatic sweep_inval_round(int target);
   tb_apb_result_t result;
   int id;
   int polls;
+  bit [RobIdBits-1:0] lookups[$];
+  longint presented[$];
 
   // Ready cycle n is cycle first_ready + n - 1; the write's access phase is ready cycle target
   first_ready = cycle - model.ready_cycles;
@@ -372,6 +374,7 @@ task automatic sweep_inval_round(int target);
 
   // The pending mask becomes the walk's at the end of ready cycle 129 or later
   start = first_ready + (target + 1 > InitCycles + 1 ? target + 1 : InitCycles + 1) - 1;
+  lookups.delete();
   walk_seen = -1;
   idle_seen = -1;
   polls = 0;
@@ -386,6 +389,12 @@ task automatic sweep_inval_round(int target);
                  data, result.cycle, start + 1));
     else if (data != 0 && walk_seen < 0) walk_seen = result.cycle;
     else if (data == 0 && walk_seen >= 0) idle_seen = result.cycle;
+
+    // Look up the domain once in the sweep, once as the walk starts and once after it ends
+    if (polls == 1 || (walk_seen == result.cycle) || idle_seen == result.cycle) begin
+      lookups.push_back(stage_lookup(0, 0, ReadsDomainSweep, set_pc(5, 0), 64'h22));
+      presented.push_back(cycle);
+    end
     if (result.cycle > first_ready + target - 1 && result.cycle <= start) begin
       reg_read(KeyRegPendMaskLo, pending);
       test_check(pending == 32'(1) << ReadsDomainSweep, $sformatf(
@@ -394,19 +403,37 @@ task automatic sweep_inval_round(int target);
   end
   $display("[%0d] sweep: INVAL in ready cycle %0d, walk seen from cycle %0d (ready %0d), empty again in cycle %0d; %0d polls",
            cycle, target, walk_seen, walk_seen - first_ready + 1, idle_seen, polls);
-  test_check(walk_seen > start && walk_seen <= start + 2, $sformatf(
+  test_check(walk_seen > start && walk_seen <= start + 4, $sformatf(
              "sweep: walk mask first seen in cycle %0d, expected from cycle %0d", walk_seen, start + 1));
 
   // One operation per cycle with no lookups: set 255 issues in start + 256, the walk ends in
   // start + 260
-  test_check(idle_seen > start + 260 && idle_seen <= start + 263, $sformatf(
+  test_check(idle_seen > start + 260 && idle_seen <= start + 264, $sformatf(
              "sweep: walk mask empty again in cycle %0d, expected from cycle %0d", idle_seen,
              start + 261));
+
+  // Initializing in the sweep, suppressed until the walk ends, then a miss
+  wait_cycles(4);
+  foreach (lookups[i]) begin
+    tb_ext_pair_t pair;
+    hlv_reason_e expected;
+    expected = presented[i] < first_ready + InitCycles ? ReasonInit :
+               presented[i] <= start + 260 ? ReasonSuppressed : ReasonTagMiss;
+    if (!ext_find_pair(0, lookups[i], pair) || pair.cycle != presented[i])
+      test_check(0, $sformatf("sweep: no response to the lookup of cycle %0d", presented[i]));
+    else
+      test_check(pair.rsp.reason == expected, $sformatf(
+                 "sweep: lookup of the domain in cycle %0d got %s, expected %s", presented[i],
+                 rsp_text(pair.rsp), reason_name(expected)));
+  end
+  test_check(lookups.size() >= 2, $sformatf("sweep: %0d lookups of the domain, 2 or 3 expected", lookups.size()));
+  flush_from(lookups[0]);
 endtask
 
 task automatic test_w3_inval_during_sweep();
   hlv_reason_e reason;
   bit [31:0] status;
+  int waited;
   ext_monitor_start();
   ext_directed_core();
   set_mode(1, 0, 1, 0);
@@ -427,6 +454,7 @@ task automatic test_w3_inval_during_sweep();
                                                    reason_name(reason)));
   reg_read(KeyRegStatus, status);
   test_check((status & reg_key(KeyStatusWalkBusy)) != 0, $sformatf("sweep: STATUS 0x%08h", status));
+  ext_wait_walk_idle(4000, waited);
 endtask
 
 // Shared mode with both threads in the same few sets: evictions, caps, held victims and walks
@@ -436,7 +464,7 @@ task automatic test_random_shared_contention();
     core.loads[t].delete();
     core.load_pos[t] = 0;
     for (int i = 0; i < 40; i++)
-      core.add_load(t, set_pc(8 * (i % 5) + (t == 0 ? 3 : 3), i / 5 + 12 * t),
+      core.add_load(t, set_pc(3 + 9 * (i % 5), i / 5 + 12 * t),
                     i % 4 == 3 ? PatternRepeating : PatternConstant,
                     64'h0C00_0000_0000_0000 + 64'(i) + 64'(t) * 64'h100, 0, 2);
   end

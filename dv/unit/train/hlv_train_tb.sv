@@ -236,6 +236,7 @@ module hlv_train_tb;
   bit [1:0] previous_halves[NumThreads];
   bit trace;
   int unsigned undefined_reads[3];
+  int unsigned unread_issues[NumThreads];
 
   // Walk sequencer
   bit walk_active;
@@ -538,6 +539,7 @@ module hlv_train_tb;
         operation.row = set_row(head.entry.set);
         operation.halves = lane_req[thread].halves;
         operation.read = lane_req[thread].read;
+        if (!lane_req[thread].read) unread_issues[thread]++;
         if (suppress != '0) check_request_fields(thread, head);
         previous_issue[thread] = cycle;
         previous_entry[thread] = head.entry;
@@ -1347,6 +1349,7 @@ module hlv_train_tb;
     table_write_cycles = 0;
     flag_checks = 0;
     undefined_reads = '{0, 0, 0};
+    unread_issues = '{0, 0};
     walks_done = 0;
     clear_cycle = -1;
     share_pending = 1'b0;
@@ -1455,10 +1458,10 @@ module hlv_train_tb;
         model.same_cycle_pairs, model.held_exclusions, model.partition_clears);
     for (int thread = 0; thread < NumThreads; thread++) begin
       $display(
-          "     thread %0d: pushed %0d, written %0d, allocated %0d, queue full %0d, stale %0d, suppressed %0d, refused %0d",
+          "     thread %0d: pushed %0d, written %0d, allocated %0d, queue full %0d, stale %0d, suppressed %0d, refused %0d, issued without a read %0d",
           thread, pushes[thread], dut_events[thread].written, dut_events[thread].allocation,
           dut_events[thread].queue_full, dut_events[thread].stale, dut_events[thread].suppressed,
-          dut_events[thread].refusal);
+          dut_events[thread].refusal, unread_issues[thread]);
     end
     if (test_errors == 0) begin
       passed++;

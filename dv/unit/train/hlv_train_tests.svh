@@ -175,6 +175,68 @@ task automatic test_stale();
   finish_test();
 endtask
 
+// Updates of one line in consecutive cycles. Only an update with the lookup outcome of
+// the one before it follows, and a stale update that names a way still hands that way's
+// line to the update behind it.
+task automatic test_followers();
+  hlv_train_entry_t hit_entry;
+  hlv_train_entry_t stale_entry;
+  hlv_train_entry_t current_entry;
+  hlv_train_entry_t order[6];
+  int unsigned way;
+  bit [GenBits-1:0] gen;
+  int unsigned unread;
+  ref_events_t earlier;
+  start_test("followers", default_mode());
+  check_latency_one = 1'b1;
+
+  // Alternate lookup outcomes under one sharing mode, so that the halves always agree
+  train_settled(1'b0, 5, 60, 10'h123, ValueA);
+  hit_entry = lookup_entry(1'b0, 5, 60, 10'h123, ValueA);
+  expect_scenario(hit_entry.hit, "line of the hits allocated");
+  order = '{
+      miss_entry(5, 60, 10'h123, ValueB),
+      hit_entry,
+      hit_entry,
+      miss_entry(5, 60, 10'h123, ValueC),
+      miss_entry(5, 60, 10'h123, ValueA),
+      hit_entry
+  };
+  order[2].value = ValueB;
+  unread = unread_issues[0];
+  for (int i = 0; i < 6; i++) cycle_push(1'b1, 1'b0, order[i]);
+  idle(6);
+  expect_scenario(unread_issues[0] == unread + 2, $sformatf(
+                  "%0d of 6 updates followed, expected the second hit and the second miss",
+                  unread_issues[0] - unread));
+
+  // Stale update naming a way, then a current update naming it: at cap 1 the own line is
+  // the victim, so the tag comes back to its way with a later generation
+  set_mode(shared_mode(1, 4));
+  idle(2);
+  train_settled(1'b0, 7, 90, 10'h0cc, ValueA);
+  void'(model.lookup(1'b0, SharingShared, 7, 90, 10'h0cc, way, gen));
+  stale_entry = lookup_entry(1'b0, 7, 90, 10'h0cc, ValueB);
+  train_settled(1'b0, 7, 90, 10'h0d0, ValueC);
+  train_settled(1'b0, 7, 90, 10'h0cc, ValueD);
+  train_settled(1'b0, 7, 90, 10'h0cc, ValueA);
+  current_entry = lookup_entry(1'b0, 7, 90, 10'h0cc, ValueD);
+  expect_scenario(current_entry.hit && current_entry.way == stale_entry.way &&
+                  current_entry.gen != stale_entry.gen,
+                  "tag back in its way with a later generation");
+  earlier = model.events[0];
+  unread = unread_issues[0];
+  cycle_push(1'b1, 1'b0, stale_entry);
+  cycle_push(1'b1, 1'b0, current_entry);
+  idle(6);
+  expect_scenario(model.events[0].stale == earlier.stale + 1 &&
+                  model.events[0].written == earlier.written + 1,
+                  "stale update dropped, the one behind it written");
+  expect_scenario(unread_issues[0] == unread + 1, "update behind the stale one followed it");
+  expect_scenario(model.meta[0][90][way].count_m1 == 1, "follower matched slot 1 of its line");
+  finish_test();
+endtask
+
 // Two loads of one thread with equal set and tag train one line
 task automatic test_aliasing();
   start_test("aliasing", default_mode());
@@ -868,6 +930,7 @@ initial begin
     test_two_threads(SharingShared);
   end
   if (only == "" || only == "stale") test_stale();
+  if (only == "" || only == "followers") test_followers();
   if (only == "" || only == "aliasing") test_aliasing();
   if (only == "" || only == "penalty_floor") test_penalty_floor();
   if (only == "" || only == "profile_switch") test_profile_switch();
