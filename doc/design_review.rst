@@ -4,7 +4,11 @@ Design review
 The plan of Houilles-LVP was reviewed before any RTL was written, by working
 concrete cases through it and recomputing its budgets. A second review of the
 plan added five cases (R1 to R5). Two more faults (T1 and T2) were found by
-tests after the RTL was written, and they changed the arbitration. Every
+tests after the RTL was written, and they changed the arbitration. The
+change to thread-private line copies, with line ownership in flops, was
+reviewed in the same way before its RTL was written. The review of the
+change as planned found V1 to V4, and the review of this specification of it
+found W1 to W4. Every
 finding below is fixed in the design that this repository contains, and each
 row names the test or run that covers it. Test names are those of ``dv/tests/tests.list`` (top level,
 ``make test``), ``dv/unit/train`` (training unit testbench, ``make test``) and
@@ -146,7 +150,10 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Software returned to shared mode before the partition walk ended, so
        one load could match two lines.
      - Serious
-     - The return to shared mode waits for the partition walk.
+     - A return to shared mode written within three cycles of the change to
+       partitioned mode is held pending until the partition clear has
+       landed. The partition walk of the first design is gone, because the
+       clear now needs no array port.
      - ``mode_sharing_round_trip``, ``mode_partition_during_walk``
    * - T1
      - A load committing every cycle was looked up every cycle too. Lookups
@@ -165,3 +172,76 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - An update shares the reads of a winning lookup of the same line of
        its thread.
      - ``make targets``, isolation runs in partitioned mode
+   * - V1
+     - An update of domain 5 issued before the invalidation command chose an
+       invalid way. The walk passed the set before the write landed, so a
+       valid domain 5 line survived the walk and a reused domain 5 hit it. A
+       hit update landing in the cycle that the walk read the row was missed
+       too.
+     - Serious (isolation)
+     - Walk operations keep forwarding from every older operation in flight,
+       and an update whose domain is in the active or pending mask at its
+       write stage is dropped as suppressed.
+     - ``v1_update_before_inval``, ``walk_after_allocation``
+   * - V2
+     - Both threads missed in one set in consecutive cycles. Thread 1 chose
+       its victim before thread 0's flop change landed and chose the same
+       invalid way, so thread 0's new line was lost although another way was
+       free, and occupancy drifted.
+     - Minor
+     - ``hlv_alloc`` holds each chosen victim until its write lands and
+       removes it from the other thread's candidates. When both threads ask
+       in one cycle, the favourite chooses first.
+     - ``v2_alloc_same_set_same_cycle``, ``v2_alloc_same_set_consecutive``
+   * - V3
+     - A thread 0 allocation of way 2, chosen in shared mode, landed one
+       cycle after a one-cycle partition clear, which left a line outside its
+       owner's half. Back in shared mode two ways hit for one load.
+     - Minor
+     - The clear lands in the third cycle after the mode change, after every
+       write of an update issued under shared mode, and a return to shared
+       mode waits for it.
+     - ``v3_partition_with_allocations_in_flight``,
+       ``mode_sharing_round_trip``
+   * - V4
+     - With line ownership in flops, the meta rows were no longer cleared
+       after reset. The first allocation read an X generation, and a netlist
+       started from X never left X.
+     - Minor
+     - The initialization sweep still clears every meta row of both copies,
+       beside the counter rows.
+     - gate-level simulation from X (``make gls``)
+   * - W1
+     - A lookup group won its ports and an update of the same line shared its
+       reads. The group was then killed by a flush (or suppressed, or refused
+       a VPQ entry) and skipped its reads, so the sharing update had no line.
+     - Serious
+     - A group that wins its ports reads its meta and, on a hit, its value
+       row, whatever happens to it afterwards.
+     - ``w1_shared_read_of_stopped_group``
+   * - W2
+     - An update followed its predecessor on the same set, tag and domain,
+       but the predecessor's lookup had named a way and its own had not, so
+       it took values of a line that was not its own. A named update whose
+       line turned out stale skipped its read, and its follower had no line.
+     - Serious
+     - A follower needs the same lookup outcome as its predecessor, and an
+       update that names a way reads that way's row even when it is stale.
+     - ``w2_follower_other_outcome``, ``w2_stale_then_follower``
+   * - W3
+     - An invalidation command written during the initialization sweep
+       started a walk while the sweep held every array port, so the start
+       cycle of the walk and its bound were not defined.
+     - Minor
+     - A walk starts only when no walk runs and the sweep has ended.
+     - ``w3_inval_during_sweep``
+   * - W4
+     - The arbiter granted a lookup group in its second step against the
+       urgent walk, let an update share its reads, and then took the port
+       away for an urgent update in its fourth step, so the sharing update
+       rode a read that never happened.
+     - Serious
+     - The second step is a trial that takes no port. Lookup groups are
+       granted once, against the ports taken by the walk and by urgent
+       updates that do not share.
+     - ``urgent_walk_meets_urgent_update``, ``random_shared_contention``

@@ -50,9 +50,8 @@ module hlv_formal_isolation
   logic [NumLookupPorts-1:0][MaxSetBits-1:0] flags_set;
   hlv_line_flags_t [NumLookupPorts-1:0] flags;
   hlv_conf_req_t [NumLookupPorts-1:0] conf_req;
-  hlv_values_t [NumLookupPorts-1:0] conf_values;
   logic [NumLookupPorts-1:0] conf_predict;
-  logic [NumLookupPorts-1:0][ValueBits-1:0] conf_value;
+  logic [NumLookupPorts-1:0][SlotBits-1:0] conf_slot;
   hlv_lookup_event_t [NumLookupPorts-1:0] lookup_event;
   logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_en;
   logic [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0][CounterRowBits-1:0] counter_rd_row;
@@ -89,9 +88,8 @@ module hlv_formal_isolation
       .flags_set_o      (flags_set),
       .flags_i          (flags),
       .conf_req_o       (conf_req),
-      .conf_values_o    (conf_values),
       .conf_predict_i   (conf_predict),
-      .conf_value_i     (conf_value),
+      .conf_slot_i      (conf_slot),
       .lookup_event_o   (lookup_event)
   );
 
@@ -101,9 +99,8 @@ module hlv_formal_isolation
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .conf_req_i       (conf_req),
-      .conf_values_i    (conf_values),
       .conf_predict_o   (conf_predict),
-      .conf_value_o     (conf_value),
+      .conf_slot_o      (conf_slot),
       .counter_rd_en_o  (counter_rd_en),
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data_i),
@@ -201,18 +198,27 @@ module hlv_formal_isolation
     end
   end
 
-  // Model the identity fields of both copies, written by the table writes
-  hlv_line_id_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] line_id_q;
-  hlv_line_id_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] line_id_d;
+  // Watch one set, chosen freely at the start. Every set is read and written
+  // alike, so the property holds for the lookups of every set when it holds
+  // for those of any one of them.
+  set_t watch_set_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_set_q <= watch_set_q;
+  end
+
+  // Model the identity fields of the watched set in both copies
+  hlv_line_id_t [NumReadCopies-1:0][NumWays-1:0] line_id_q;
+  hlv_line_id_t [NumReadCopies-1:0][NumWays-1:0] line_id_d;
 
   always_comb begin
     line_id_d = line_id_q;
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
         for (int way = 0; way < WaysPerHalf; way++) begin
-          if (table_write_i[copy][half_bank].meta_en[way]) begin
-            line_id_d[copy][{row_t'(table_write_i[copy][half_bank].row), bank_t'(half_bank / 2)}][
-                (half_bank % 2) * WaysPerHalf + way] =
+          if (table_write_i[copy][half_bank].meta_en[way] &&
+              {row_t'(table_write_i[copy][half_bank].row), bank_t'(half_bank / 2)} == watch_set_q) begin
+            line_id_d[copy][(half_bank%2)*WaysPerHalf+way] =
                 hlv_line_id(table_write_i[copy][half_bank].meta[way]);
           end
         end
@@ -224,8 +230,9 @@ module hlv_formal_isolation
     line_id_q <= line_id_d;
   end
 
-  // Serve the meta reads a cycle later. A read of a row written at the same
-  // edge and the fields other than the identity return free data.
+  // Serve the meta reads a cycle later. A read of another set, of a row
+  // written at the same edge and the fields other than the identity return
+  // free data.
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] read_en_q;
   row_t [NumReadCopies-1:0][NumHalfBanks-1:0] read_row_q;
   logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] collide_q;
@@ -255,9 +262,9 @@ module hlv_formal_isolation
         for (int way = 0; way < WaysPerHalf; way++) begin
           hlv_line_id_t id;
           meta_rd_data[copy][half_bank][way] = meta_free_i[copy][half_bank][way];
-          if (read_en_q[copy][half_bank] && !collide_q[copy][half_bank][way]) begin
-            id = line_id_q[copy][{read_row_q[copy][half_bank], bank_t'(half_bank / 2)}][
-                (half_bank % 2) * WaysPerHalf + way];
+          if (read_en_q[copy][half_bank] && !collide_q[copy][half_bank][way] &&
+              {read_row_q[copy][half_bank], bank_t'(half_bank / 2)} == watch_set_q) begin
+            id = line_id_q[copy][(half_bank%2)*WaysPerHalf+way];
             meta_rd_data[copy][half_bank][way].domain = id.domain;
             meta_rd_data[copy][half_bank][way].tag = id.tag;
             meta_rd_data[copy][half_bank][way].gen = id.gen;
@@ -267,25 +274,23 @@ module hlv_formal_isolation
     end
   end
 
-  // Keep one line per thread, domain and tag in every set, as the line
-  // uniqueness proof shows of the training unit. The lookups of a cycle see the
-  // lines as written at its end, so the rule holds before and after the writes.
-  function automatic logic has_duplicate(
-      logic [NumSets-1:0][NumWays-1:0] valid, logic [NumSets-1:0][NumWays-1:0] owner,
-      hlv_line_id_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] line_id);
+  // Keep one line per thread, domain and tag in the watched set, as the line
+  // uniqueness proof shows of the training unit. The lookups of a cycle see
+  // the lines as written at its end, so the rule holds before and after the
+  // writes.
+  function automatic logic has_duplicate(logic [NumWays-1:0] valid, logic [NumWays-1:0] owner,
+                                         hlv_line_id_t [NumReadCopies-1:0][NumWays-1:0] line_id);
     logic found;
     found = 1'b0;
-    for (int set = 0; set < NumSets; set++) begin
-      for (int first = 0; first < NumWays; first++) begin
-        for (int second = first + 1; second < NumWays; second++) begin
-          hlv_line_id_t first_id;
-          hlv_line_id_t second_id;
-          first_id = line_id[owner[set][first]][set][first];
-          second_id = line_id[owner[set][second]][set][second];
-          if (valid[set][first] && valid[set][second] && owner[set][first] == owner[set][second] &&
-              first_id.domain == second_id.domain && first_id.tag == second_id.tag) begin
-            found = 1'b1;
-          end
+    for (int first = 0; first < NumWays; first++) begin
+      for (int second = first + 1; second < NumWays; second++) begin
+        hlv_line_id_t first_id;
+        hlv_line_id_t second_id;
+        first_id  = line_id[owner[first]][first];
+        second_id = line_id[owner[second]][second];
+        if (valid[first] && valid[second] && owner[first] == owner[second] &&
+            first_id.domain == second_id.domain && first_id.tag == second_id.tag) begin
+          found = 1'b1;
         end
       end
     end
@@ -294,12 +299,17 @@ module hlv_formal_isolation
 
   always_comb begin
     if (rst_ni) begin
-      assume (!has_duplicate(u_alloc.valid_q, u_alloc.owner_q, line_id_q));
-      assume (!has_duplicate(u_alloc.valid_d, u_alloc.owner_d, line_id_d));
+      assume (!has_duplicate(
+          u_alloc.valid_q[watch_set_q], u_alloc.owner_q[watch_set_q], line_id_q
+      ));
+      assume (!has_duplicate(
+          u_alloc.valid_d[watch_set_q], u_alloc.owner_d[watch_set_q], line_id_d
+      ));
     end
   end
 
-  // Follow every lookup with the lines of its context at the end of C1
+  // Follow every lookup of the watched set with the lines of its context at
+  // the end of C1
   for (genvar port = 0; port < NumLookupPorts; port++) begin : g_port
     set_t set_c0;
     logic thread_c0;
@@ -359,9 +369,9 @@ module hlv_formal_isolation
         logic [BankBits:0] half_bank;
         half_bank = {bank_c1, 1'(way >> 1)};
         write = table_write_i[thread_c1_q][half_bank];
-        id = line_id_d[thread_c1_q][set_c1_q][way];
-        own_line_c1[way] = read_c1_q[way>>1] && u_alloc.valid_d[set_c1_q][way] &&
-            u_alloc.owner_d[set_c1_q][way] == thread_c1_q && id.domain == domain_c1_q &&
+        id = line_id_d[thread_c1_q][way];
+        own_line_c1[way] = read_c1_q[way>>1] && u_alloc.valid_d[watch_set_q][way] &&
+            u_alloc.owner_d[watch_set_q][way] == thread_c1_q && id.domain == domain_c1_q &&
             id.tag == tag_c1_q;
         value_read_c1[way] = value_rd_en[thread_c1_q][half_bank] &&
             value_rd_row[thread_c1_q][half_bank] == {row_c1, 1'(way & 1)};
@@ -372,15 +382,20 @@ module hlv_formal_isolation
     end
 
     // The lookup matches exactly the requester's line
+    logic watched_c1;
+
+    assign watched_c1 = set_c1_q == watch_set_q;
+
     a_one_match :
-    assert property (@(posedge clk_i) !rst_ni || !u_lookup.ctrl_c1_q[port].granted ||
-        at_most_one(16'(u_lookup.match_c1[port])));
+    assert property (@(posedge clk_i) !rst_ni || !watched_c1 ||
+        !u_lookup.ctrl_c1_q[port].granted || at_most_one(16'(u_lookup.match_c1[port])));
 
     a_match_own_line :
-    assert property (@(posedge clk_i) !rst_ni || !u_lookup.ctrl_c1_q[port].granted ||
-        u_lookup.match_c1[port] == own_line_c1);
+    assert property (@(posedge clk_i) !rst_ni || !watched_c1 ||
+        !u_lookup.ctrl_c1_q[port].granted || u_lookup.match_c1[port] == own_line_c1);
 
     logic valid_c2_q;
+    logic watched_c2_q;
     logic thread_c2_q;
     bank_t bank_c2_q;
     logic [RobIdBits-1:0] rob_id_c2_q;
@@ -398,6 +413,7 @@ module hlv_formal_isolation
     end
 
     always_ff @(posedge clk_i) begin
+      watched_c2_q <= watched_c1;
       thread_c2_q <= thread_c1_q;
       bank_c2_q <= bank_c1;
       rob_id_c2_q <= rob_id_c1_q;
@@ -419,7 +435,7 @@ module hlv_formal_isolation
             value_rd_data_i[thread_c2_q][{bank_c2_q, 1'(way >> 1)}];
         in_word = 1'b0;
         for (int slot = 0; slot < NumSlots; slot++) begin
-          in_word |= word[slot] == conf_value[port];
+          in_word |= word[slot] == vpq_result[port].result.value;
         end
         source_c2[way] = own_line_c2_q[way] &&
             (value_forward_c2_q[way] || value_read_c2_q[way]) && in_word;
@@ -428,6 +444,7 @@ module hlv_formal_isolation
     end
 
     logic valid_c3_q;
+    logic watched_c3_q;
     logic [RobIdBits-1:0] rob_id_c3_q;
     logic own_line_c3_q;
     logic own_value_c3_q;
@@ -442,30 +459,30 @@ module hlv_formal_isolation
     end
 
     always_ff @(posedge clk_i) begin
+      watched_c3_q <= watched_c2_q;
       rob_id_c3_q <= rob_id_c2_q;
       own_line_c3_q <= |own_line_c2_q;
       own_value_c3_q <= own_value_c2;
-      value_c3_q <= conf_value[port];
+      value_c3_q <= vpq_result[port].result.value;
     end
 
     // Predictions come from a line of the requester's thread and domain
     a_result_own_line :
-    assert property (@(posedge clk_i) !rst_ni ||
+    assert property (@(posedge clk_i) !rst_ni || !watched_c2_q ||
         !(vpq_result[port].valid && vpq_result[port].result.predicted) ||
         (valid_c2_q && (|own_line_c2_q)));
 
     a_result_own_value :
-    assert property (@(posedge clk_i) !rst_ni ||
-        !(vpq_result[port].valid && vpq_result[port].result.predicted) ||
-        (own_value_c2 && vpq_result[port].result.value == conf_value[port]));
+    assert property (@(posedge clk_i) !rst_ni || !watched_c2_q ||
+        !(vpq_result[port].valid && vpq_result[port].result.predicted) || own_value_c2);
 
     a_response_own_line :
-    assert property (@(posedge clk_i) !rst_ni ||
+    assert property (@(posedge clk_i) !rst_ni || !watched_c3_q ||
         !(lookup_rsp[port].valid && lookup_rsp[port].predicted) ||
         (valid_c3_q && lookup_rsp[port].rob_id == rob_id_c3_q && own_line_c3_q));
 
     a_response_own_value :
-    assert property (@(posedge clk_i) !rst_ni ||
+    assert property (@(posedge clk_i) !rst_ni || !watched_c3_q ||
         !(lookup_rsp[port].valid && lookup_rsp[port].predicted) ||
         (own_value_c3_q && lookup_rsp[port].value == value_c3_q));
 
@@ -476,8 +493,8 @@ module hlv_formal_isolation
       other_line_c1 = 1'b0;
       for (int way = 0; way < NumWays; way++) begin
         hlv_line_id_t id;
-        id = line_id_d[!thread_c1_q][set_c1_q][way];
-        if (u_alloc.valid_d[set_c1_q][way] && u_alloc.owner_d[set_c1_q][way] != thread_c1_q &&
+        id = line_id_d[!thread_c1_q][way];
+        if (u_alloc.valid_d[watch_set_q][way] && u_alloc.owner_d[watch_set_q][way] != thread_c1_q &&
             id.domain == domain_c1_q && id.tag == tag_c1_q) begin
           other_line_c1 = 1'b1;
         end
@@ -487,13 +504,15 @@ module hlv_formal_isolation
     // Reach a prediction on every port, one from a line written in C1 and a hit
     // beside the other thread's line of the same domain and tag
     c_hit_beside_other_thread :
-    cover property (@(posedge clk_i) rst_ni && u_lookup.conf_req_o[port].valid && other_line_c1);
+    cover property (@(posedge clk_i) rst_ni && watched_c1 && u_lookup.conf_req_o[port].valid &&
+        other_line_c1);
 
     c_predicted :
-    cover property (@(posedge clk_i) rst_ni && lookup_rsp[port].valid && lookup_rsp[port].predicted);
+    cover property (@(posedge clk_i) rst_ni && watched_c3_q && lookup_rsp[port].valid &&
+        lookup_rsp[port].predicted);
 
     c_predicted_from_write :
-    cover property (@(posedge clk_i) rst_ni && vpq_result[port].valid &&
+    cover property (@(posedge clk_i) rst_ni && watched_c2_q && vpq_result[port].valid &&
         vpq_result[port].result.predicted && (|(own_line_c2_q & value_forward_c2_q)));
   end
 

@@ -405,8 +405,13 @@ module hlv_formal_train
   endfunction
 
   a_queue_pointers :
-  assert property (@(posedge clk_i) !rst_ni || (32'(count) <= Depth && write_ptr == ptr_add(
-      read_ptr, count
+  assert property (@(posedge clk_i) !rst_ni ||
+      (32'(u_train.g_thread[0].u_queue.count_q) <= Depth &&
+       u_train.g_thread[0].u_queue.write_ptr_q == ptr_add(
+      u_train.g_thread[0].u_queue.read_ptr_q, u_train.g_thread[0].u_queue.count_q
+  ) && 32'(u_train.g_thread[1].u_queue.count_q) <= Depth &&
+       u_train.g_thread[1].u_queue.write_ptr_q == ptr_add(
+      u_train.g_thread[1].u_queue.read_ptr_q, u_train.g_thread[1].u_queue.count_q
   )));
 
   a_queue_slot :

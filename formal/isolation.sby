@@ -6,7 +6,7 @@ cover
 
 [options]
 induction: mode prove
-induction: depth 6
+induction: depth 4
 cover: mode cover
 cover: depth 8
 

@@ -37,11 +37,14 @@ module hlv_alloc
   typedef logic [SetBits-1:0] set_t;
   typedef logic [NumSets-1:0] set_mask_t;
 
-  // Victim held while its operation is in S2 and S3
+  // Victim held while its operation is in S2 and S3, with the flops of its
+  // way as they will be when the new line lands
   typedef struct packed {
     logic valid;
     set_t set;
     logic [1:0] way;
+    logic old_valid;
+    logic old_owner;
   } held_t;
 
   // Line flops
@@ -244,8 +247,8 @@ module hlv_alloc
     walk_old.owner = owner_q[change_set[WalkLane]];
     walk_taken = walk_clear;
     for (int lane = 0; lane < NumThreads; lane++) begin
-      alloc_old_valid[lane] = valid_q[change_set[lane]][line_change_i[lane].way];
-      alloc_old_owner[lane] = owner_q[change_set[lane]][line_change_i[lane].way];
+      alloc_old_valid[lane] = held_q[lane][HeldStages-1].old_valid;
+      alloc_old_owner[lane] = held_q[lane][HeldStages-1].old_owner;
       if (change_set[lane] == change_set[WalkLane]) begin
         walk_taken &= ~alloc_ways[lane];
       end
@@ -363,7 +366,9 @@ module hlv_alloc
     end
   end
 
-  // Hold the chosen victims and pass the favourite after a contest
+  // Hold the chosen victims and pass the favourite after a contest. The lane's
+  // view of the victim's flops already holds every change that lands before
+  // its write, except a partition clear in the cycle between.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
@@ -373,7 +378,13 @@ module hlv_alloc
         held_q[thread][0].valid <= victim_req_i[thread].valid && !victim_rsp_o[thread].refuse;
         held_q[thread][0].set <= victim_req_i[thread].set[SetBits-1:0];
         held_q[thread][0].way <= victim_rsp_o[thread].way;
+        held_q[thread][0].old_valid <= victim_req_i[thread].way_valid[victim_rsp_o[thread].way];
+        held_q[thread][0].old_owner <= victim_req_i[thread].way_owner[victim_rsp_o[thread].way];
         held_q[thread][1] <= held_q[thread][0];
+        if (partition_clear_i &&
+            (held_q[thread][0].old_owner != WayHalf[held_q[thread][0].way])) begin
+          held_q[thread][1].old_valid <= 1'b0;
+        end
       end
       if (contest) begin
         favourite_q <= !favourite_q;
@@ -451,6 +462,20 @@ module hlv_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         victim_req_i[thread].valid && !victim_rsp_o[thread].refuse |->
         !held_ways[thread][victim_rsp_o[thread].way]);
+
+    // The held flops of a victim are those that its allocation replaces
+    a_allocation_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_change_i[thread].allocate |-> held_q[thread][HeldStages-1].valid &&
+        held_q[thread][HeldStages-1].set == change_set[thread] &&
+        held_q[thread][HeldStages-1].way == line_change_i[thread].way);
+
+    a_allocation_old_flops :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_change_i[thread].allocate |->
+        alloc_old_valid[thread] == valid_q[change_set[thread]][line_change_i[thread].way] &&
+        (!alloc_old_valid[thread] ||
+         alloc_old_owner[thread] == owner_q[change_set[thread]][line_change_i[thread].way]));
 
     a_thread_lane_only_allocates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

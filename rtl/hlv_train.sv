@@ -296,6 +296,27 @@ module hlv_train
     end
   end
 
+  // The walk request holds its set until the operation issues
+  logic walk_waiting_q;
+  logic [MaxSetBits-1:0] walk_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_waiting_q <= 1'b0;
+      walk_set_q <= '0;
+    end else begin
+      walk_waiting_q <= walk_req_i.valid && !walk_issue_o;
+      walk_set_q <= walk_req_i.set;
+    end
+  end
+
+  a_walk_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_waiting_q |-> walk_req_i.valid && walk_req_i.set == walk_set_q);
+
+  a_walk_issue_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_issue_o |-> walk_req_i.valid);
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
     // An update issued without a read never reads values
     a_unread_no_value_read :

@@ -526,6 +526,24 @@ module hlv_train_lane
 
   a_one_drop_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(stale_o && refusal_o));
+
+  // Value reads use only the ports granted with the issue
+  a_value_read_granted_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      value_read_o.valid |-> s1_valid_q && s1_halves[value_read_o.half]);
+
+  a_named_update_no_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_req_o.valid |-> !s1_op_q.entry.hit);
+
+  a_touch_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      nru_touch_o.valid |-> s1_allowed[nru_touch_o.way]);
+
+  // An update of a domain under invalidation at issue + 2 writes nothing
+  a_suppressed_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_cancel |=> s3_meta_q.en == '0 && !s3_value_q.en && !s3_allocate_q && s3_count_en_q == '0);
 `endif
 
 endmodule

@@ -94,9 +94,10 @@ module hlv_train_update
       meta_o.gen == old_meta_i.gen && (meta_o.count_m1 == old_meta_i.count_m1 ||
       meta_o.count_m1 == old_meta_i.count_m1 + 1'b1));
 
+  // Last-value mode changes slot 0 of an existing line only
   a_last_value_slot_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      last_value_i |-> compared_o[NumSlots-1:1] == '0 && values_o[NumSlots-1:1] ==
+      last_value_i && !allocate_i |-> compared_o[NumSlots-1:1] == '0 && values_o[NumSlots-1:1] ==
       old_values_i[NumSlots-1:1]);
 `endif
 
