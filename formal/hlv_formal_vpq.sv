@@ -92,6 +92,11 @@ module hlv_formal_vpq
     return request[RequestBits-2-:RobIdBits];
   endfunction
 
+  // The unit keeps no thread, because the index range gives it
+  function automatic logic [RequestBits-2:0] shadow_fields(request_t request);
+    return request[RequestBits-2:0];
+  endfunction
+
   // Decode the events of the cycle by the specification's rules
   logic [NumEntries-1:0] granted;
   logic [NumEntries-1:0] admitted;
@@ -255,7 +260,7 @@ module hlv_formal_vpq
 
   always_comb begin
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      request_equal[entry] = u_vpq.request_q[entry] == request_q[entry];
+      request_equal[entry] = u_vpq.request_q[entry] == shadow_fields(request_q[entry]);
       result_equal[entry] = u_vpq.result_q[entry] == result_q[entry];
       value_equal[entry] = u_vpq.outcome_q[entry].value == value_q[entry];
       own_range[entry] = shadow_thread(request_q[entry]) == (entry >= ThreadEntries);

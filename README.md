@@ -85,7 +85,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +242 ps | `make synth` |
-| Standard cells and macros, full size | | 388,707 instances, 224 macros, 96,477 um2 | `make synth` |
+| Standard cells and macros, full size | | 356,275 instances, 224 macros, 94,014 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 1.87 | `make targets` |
 | Committed loads dropped from training, partitioned, six trace pairs | below 1% | 0.00% on all | `make targets` |
@@ -118,7 +118,7 @@ wire load and with reset recovery not yet timed.
   below about 0.8 committed loads per cycle per thread no update is dropped.
 - The block has 224 macros (about 52,800 um2) instead of the 128 of the original
   storage plan, because each thread has its own read copy of the meta and value
-  arrays, and about 389,000 cells instead of roughly 100,000.
+  arrays, and about 356,000 cells instead of roughly 100,000.
 - Line, branch and cover-point coverage is not collected, and no coverage
   target exists yet.
 - `make pnr` (layout at `HlvCfgLayout`) and the gate-level simulation of the
