@@ -161,38 +161,159 @@ requirements are:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys at ``HlvCfgFormal`` (4 VPQ entries per thread,
-4 sets, 4-entry training queues). Each property is restated as a clocked
-single-expression assertion in a harness under ``formal/``, next to a cover
-statement that shows it is not vacuous.
+``make formal`` runs ``formal/run.sh``. It runs every SymbiYosys task below
+and prints one line per task with its result and time. A task that fails,
+times out or ends undecided is counted as failed. Each harness under
+``formal/`` starts from reset and restates its properties as clocked
+assertions of one expression. Each harness also has a cover task that
+reaches the cases its property is about, so that no proof passes on
+constraints that rule them out.
+
+The proofs run at ``HlvCfgFormal`` and are split at unit boundaries, because
+the whole block, with its counter arrays in particular, is far too large for
+a proof. Where a proof assumes what a neighbouring unit does, the last column
+of the table names the proof that shows it. The assumptions that no proof
+shows are listed at the end of this section.
 
 .. list-table:: Proofs
    :header-rows: 1
-   :widths: 30 70
+   :widths: 17 13 40 30
 
-   * - Proof
-     - Result and scope
+   * - Task
+     - Kind
+     - Property
+     - Assumptions
    * - ``vpq_pdr``
-     - Every VPQ entry is held exactly while a shadow built from the
-       specification holds it, and is freed at most once, by the commit or
-       flush that the specification names. Proved by PDR
+     - PDR
+     - ``hlv_vpq`` with ``hlv_validate``: every entry is held exactly while
+       a shadow built from the specification holds it, and is freed once,
+       by the commit or flush that the specification names.
+     - None
    * - ``flush_thread0``, ``flush_thread1``
-     - Two copies of the VPQ and validation that differ only in a flush of
-       the other thread keep equal entries and outputs for the observed
-       thread. Proved by PDR
+     - PDR
+     - Two copies of ``hlv_vpq`` with ``hlv_validate`` that differ only in
+       a flush of the other thread keep equal entries and outputs for the
+       observed thread.
+     - None
    * - ``isolation_induction``
-     - A prediction of ``hlv_lookup`` with ``hlv_conf`` comes from a snapshot
-       line whose owner, domain and tag match the request. Proved by
-       k-induction (depth 6), assuming at most one matching line per set
-   * - ``train_bound_pdr``, ``train_bound_bmc``, ``train_order``,
-       ``train_lane``
-     - A queued update is written or dropped within 34 cycles of its
-       commit, the bound of ``a_update_bound`` at this configuration,
-       assuming an arbiter that refuses an urgent update at most twice in a
-       row. Proved by PDR, and by BMC to depth 45
+     - k-induction, depth 4
+     - ``hlv_lookup`` with ``hlv_conf`` and ``hlv_alloc``: a granted lookup
+       matches exactly the ways that hold a valid line of its thread with
+       its domain and tag once the writes of C1 land. A prediction, in the
+       VPQ result and in the response, comes from such a line and carries a
+       value of that line's row, read on the right port or forwarded from
+       the write of C1.
+     - At most one line per thread, domain and tag in a set
+       (``lines_induction``). Table writes, flop changes, lane requests and
+       counters are free, limited to one line write per copy per cycle and
+       to value reads after a granted read.
+   * - ``lines_induction``
+     - k-induction, depth 8
+     - ``hlv_train`` with ``hlv_alloc``: a thread never holds two valid
+       lines with the same domain and tag in one set, counting the line
+       flops and its own copy. Three invariants support it: once
+       partitioned mode has settled every line lies in its owner's half,
+       the words that an update holds in S2 equal its copy, and an update
+       of a line writes the domain and tag it was issued with.
+     - Grants as ``arbiter_pdr`` shows, mode changes and the sweep as
+       ``ctx_pdr`` shows. Queue heads, walked domains and NRU bits are
+       free, so any order of updates and any victim among the candidates
+       is covered.
    * - ``arbiter_pdr``
-     - ``hlv_lookup`` refuses an urgent update at most twice in a row.
-       Proved by PDR
+     - PDR
+     - ``hlv_lookup_arb``: an urgent update is refused at most once in a
+       row. Grants go to requests only, a lane shares a lookup's reads only
+       with a read request, and a walk operation is never granted with a
+       thread lane that reads a half of its bank.
+     - A walk operation is urgent only after waiting (``train_lane``).
+   * - ``ctx_pdr``
+     - PDR
+     - ``hlv_ctx``: the partition clear comes exactly two cycles after the
+       first partitioned cycle, shared mode never starts while a clear is
+       pending, ``ready_o`` is low in the first cycle after reset, the sweep
+       never starts again once it has ended, and walk sets are in range.
+     - None
+   * - ``train_lane``
+     - k-induction, depth 8
+     - ``hlv_train`` with ``hlv_alloc``: an issued update that is not stale,
+       refused or suppressed is written three cycles after its issue, and a
+       walk operation is urgent only after waiting ``WalkWait`` cycles.
+     - Grants go to requests only (``arbiter_pdr``).
+   * - ``train_order``
+     - k-induction, depth 8
+     - A committed update keeps its place and its contents in the input
+       stage and the queue.
+     - As for ``train_bound_pdr``
+   * - ``train_bound_pdr``
+     - PDR
+     - A committed update is written or dropped within 27 cycles of its
+       commit, and issued or dropped within 24. This is the bound of
+       ``a_update_bound``, (depth + 2) x (``UrgentWait`` + 2) + 3, at this
+       configuration. The lane's keep, stale and refusal decisions are
+       free.
+     - An urgent update is refused at most once in a row
+       (``arbiter_pdr``), a kept update was issued (``train_lane``), the
+       followed update keeps its place (``train_order``), and no commit
+       arrives in the first cycle after reset or during the sweep.
+   * - ``train_bound_bmc``
+     - BMC, depth 45
+     - The same bound, for the first 45 cycles after reset.
+     - As for ``train_bound_pdr``
+
+The cover tasks (``vpq_cover``, ``flush_cover``, ``isolation_cover``,
+``lines_cover``, ``arbiter_cover``, ``ctx_cover``, ``train_cover_lane`` and
+``train_cover_bound``) reach a commit after writeback and a squash beside the
+other thread's entries, two flushed copies that differ in the other thread, a
+prediction on every port, one from a line written
+in C1 and one beside the other thread's line of the same domain and tag, the
+same domain and tag held by both threads, a set full of one thread's lines,
+an update finding the line that an older update is still allocating, an
+urgent update refused and then granted, a partition clear followed by a
+return to shared mode, a written update, and an update that issues behind
+two urgent updates.
+
+The formal configuration differs from the default as follows.
+
+.. list-table:: Formal configuration
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - ``HlvCfgFormal``
+     - ``HlvCfgDefault``
+   * - Sets, banks
+     - 4, 2
+     - 256, 8
+   * - VPQ entries per thread, reserved
+     - 4, 2
+     - 32, 16
+   * - Training queue depth, urgent level
+     - 4, 3
+     - 16, 12
+   * - ``UrgentWait``, ``WalkWait``
+     - 2, 2
+     - 8, 8
+
+Note the following limits of the proofs.
+
+- No proof runs at ``hlv_top`` or at the default configuration. The bound of
+  183 cycles at the default configuration follows from the same rule, but it
+  is checked only by ``a_update_bound`` in simulation.
+- The harnesses model the meta arrays themselves. A read returns its row in
+  the next cycle, and a read of a row written at the same clock edge
+  returns free data. The value and counter arrays are free inputs.
+  ``hlv_table`` and its RAM wrappers are not part of any proof.
+- The isolation and uniqueness proofs hold the meta words of one set, chosen
+  freely at the start, and reads of every other set return free data. Because
+  every set is handled alike, the properties then hold for every set.
+- Some assumptions are shown by no proof. The limits that the isolation
+  harness places on the training side are checked only by assertions in
+  simulation (``a_copy_one_meta_write``, ``a_copy_one_value_write``,
+  ``a_lane_value_read_granted``, ``a_vpq_grant_requested``,
+  ``a_thread_lane_only_allocates`` and ``a_walk_only_clears``). That no
+  commit arrives in the first cycle after reset or during the sweep follows
+  from the interface specification, because transfers are ignored while
+  ``ready_o`` is low and lookups take no VPQ entry during the sweep.
 
 Mutants
 -------

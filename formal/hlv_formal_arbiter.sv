@@ -20,6 +20,7 @@ module hlv_formal_arbiter
 );
 
   localparam int unsigned WalkWaitBits = $clog2(Cfg.WalkWait + 1);
+  typedef logic [Cfg.BankBits-1:0] bank_t;
   // An urgent update loses only to an urgent walk operation, which is urgent
   // again only after waiting WalkWait cycles
   localparam int unsigned UrgentDenials = 1;
@@ -119,7 +120,25 @@ module hlv_formal_arbiter
     end
   end
 
+  // Grant only requests, take a lookup's reads only with a read, and never
+  // give a walk operation and a thread lane reading a half one bank, as the
+  // line uniqueness and training proofs assume
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    a_grant_requested :
+    assert property (@(posedge clk_i) !rst_ni || !lane_grant[lane] || lane_req_i[lane].valid);
+
+    a_ride_reads :
+    assert property (@(posedge clk_i) !rst_ni || !lane_ride[lane] ||
+        (lane_grant[lane] && lane_req_i[lane].read && lane != WalkLane));
+  end
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
+    a_walk_alone_in_bank :
+    assert property (@(posedge clk_i) !rst_ni ||
+        !(lane_grant[WalkLane] && lane_req_i[WalkLane].valid && lane_grant[thread] &&
+          lane_req_i[thread].read && lane_req_i[thread].halves != '0 &&
+          bank_t'(lane_req_i[thread].bank) == bank_t'(lane_req_i[WalkLane].bank)));
+
     a_urgent_granted :
     assert property (@(posedge clk_i) !rst_ni || 32'(denied_q[thread]) <= UrgentDenials);
 

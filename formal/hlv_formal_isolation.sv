@@ -388,7 +388,9 @@ module hlv_formal_isolation
 
     a_one_match :
     assert property (@(posedge clk_i) !rst_ni || !watched_c1 ||
-        !u_lookup.ctrl_c1_q[port].granted || at_most_one(16'(u_lookup.match_c1[port])));
+        !u_lookup.ctrl_c1_q[port].granted || at_most_one(
+        16'(u_lookup.match_c1[port])
+    ));
 
     a_match_own_line :
     assert property (@(posedge clk_i) !rst_ni || !watched_c1 ||

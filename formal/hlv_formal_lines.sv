@@ -119,39 +119,19 @@ module hlv_formal_lines
     end
   end
 
-  // Keep the initialization sweep to the cycles after reset, when the VPQ is empty
-  logic init_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else if (!init_busy_i) begin
-      init_done_q <= 1'b1;
-    end
-  end
-
+  // Walk only the sets of the configuration, as the mode sequencing proof
+  // shows of hlv_ctx. The initialization sweep and the commits are left free,
+  // because the queue heads are free.
   always_comb begin
     if (rst_ni) begin
-      assume (!(init_done_q && init_busy_i));
-      for (int port = 0; port < NumCommitPorts; port++) begin
-        assume (!(init_busy_i && push_i[port].valid));
-      end
-    end
-  end
-
-  // Take sets within the configuration, as the VPQ and the walk give them
-  always_comb begin
-    if (rst_ni) begin
-      for (int port = 0; port < NumCommitPorts; port++) begin
-        assume (32'(push_i[port].entry.set) < NumSets);
-      end
       assume (32'(walk_req_i.set) < NumSets);
     end
   end
 
-  // Sequence the sharing mode as hlv_ctx does. Partitioned mode takes effect at
-  // once and the lines outside their owner's half are cleared two cycles later.
-  // Shared mode returns only after that clear.
+  // Sequence the sharing mode as the mode sequencing proof shows of hlv_ctx.
+  // Partitioned mode takes effect at once and the lines outside their owner's
+  // half are cleared two cycles later. Shared mode returns only after that
+  // clear.
   logic shared;
   logic shared_q;
   logic [1:0] fell_q;
@@ -176,8 +156,8 @@ module hlv_formal_lines
     end
   end
 
-  // Grant only requests, as the arbiter does, and never one read port twice:
-  // a walk operation holds every port of its bank in both copies
+  // Grant only requests and never one read port twice, as the arbiter proof
+  // shows: a walk operation holds every port of its bank in both copies
   logic [NumThreads-1:0] lane_reads;
   logic walk_granted;
 
@@ -193,7 +173,7 @@ module hlv_formal_lines
       end
       assume (!lane_ride_i[WalkLane]);
       for (int lane = 0; lane < NumThreads; lane++) begin
-        assume (!(walk_granted && lane_reads[lane] &&
+        assume (!(walk_granted && lane_reads[lane] && lane_req[lane].halves != '0 &&
                   bank_t'(lane_req[lane].bank) == bank_t'(lane_req[WalkLane].bank)));
       end
     end

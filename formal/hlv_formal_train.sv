@@ -117,14 +117,21 @@ module hlv_formal_train
     end
   end
 
-  // Keep the initialization sweep to the cycles after reset, when the VPQ is empty
+  // Keep the initialization sweep to the cycles after reset, as the mode
+  // sequencing proof shows of hlv_ctx. No commit is taken in the first cycle,
+  // while ready is low, or during the sweep, when the VPQ is empty.
+  logic first_q;
   logic init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= 1'b1;
       init_done_q <= 1'b0;
-    end else if (!init_busy_i) begin
-      init_done_q <= 1'b1;
+    end else begin
+      first_q <= 1'b0;
+      if (!init_busy_i && !first_q) begin
+        init_done_q <= 1'b1;
+      end
     end
   end
 
@@ -132,7 +139,7 @@ module hlv_formal_train
     if (rst_ni) begin
       assume (!(init_done_q && init_busy_i));
       for (int port = 0; port < NumCommitPorts; port++) begin
-        assume (!(init_busy_i && push_i[port].valid));
+        assume (!((first_q || init_busy_i) && push_i[port].valid));
       end
     end
   end
@@ -159,12 +166,21 @@ module hlv_formal_train
       for (int lane = 0; lane < NumLanes; lane++) begin
         assume (!lane_grant_i[lane] || lane_req[lane].valid);
       end
+    end
+  end
+
+  // The lane proof goes without the denial limit, because the arbiter proof
+  // rests on the walk's wait that the lane proof shows
+`ifdef HLV_FORMAL_CUT
+  always_comb begin
+    if (rst_ni) begin
       for (int thread = 0; thread < NumThreads; thread++) begin
         assume (!(lane_req[thread].urgent && !lane_grant_i[thread] &&
                   32'(denied_q[thread]) >= UrgentDenials));
       end
     end
   end
+`endif
 
   // Count the cycles the walk operation waits, as the arbiter proof does
   logic [WalkWaitBits-1:0] walk_wait_q;
@@ -404,15 +420,22 @@ module hlv_formal_train
     return PtrBits'((32'(ptr) + 32'(add)) % Depth);
   endfunction
 
-  a_queue_pointers :
-  assert property (@(posedge clk_i) !rst_ni ||
-      (32'(u_train.g_thread[0].u_queue.count_q) <= Depth &&
-       u_train.g_thread[0].u_queue.write_ptr_q == ptr_add(
+  // Check both queues, so that a newly watched thread starts from a sound queue
+  logic [NumThreads-1:0] pointers_apart;
+
+  assign pointers_apart[0] = 32'(u_train.g_thread[0].u_queue.count_q) <= Depth &&
+      u_train.g_thread[0].u_queue.write_ptr_q ==
+      ptr_add(
       u_train.g_thread[0].u_queue.read_ptr_q, u_train.g_thread[0].u_queue.count_q
-  ) && 32'(u_train.g_thread[1].u_queue.count_q) <= Depth &&
-       u_train.g_thread[1].u_queue.write_ptr_q == ptr_add(
+  );
+  assign pointers_apart[1] = 32'(u_train.g_thread[1].u_queue.count_q) <= Depth &&
+      u_train.g_thread[1].u_queue.write_ptr_q ==
+      ptr_add(
       u_train.g_thread[1].u_queue.read_ptr_q, u_train.g_thread[1].u_queue.count_q
-  )));
+  );
+
+  a_queue_pointers :
+  assert property (@(posedge clk_i) !rst_ni || &pointers_apart);
 
   a_queue_slot :
   assert property (@(posedge clk_i) !rst_ni || watch_state_q != WatchQueue || fifo[ptr_add(

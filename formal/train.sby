@@ -11,6 +11,7 @@ cover_bound cut cover
 [options]
 bound_pdr: mode prove
 order: mode prove
+order: depth 8
 lane: mode prove
 bound_bmc: mode bmc
 bound_bmc: depth 45
@@ -21,7 +22,7 @@ cover_bound: depth 20
 
 [engines]
 bound_pdr: abc pdr
-order: abc pdr
+order: smtbmc yices
 bound_bmc: abc bmc3
 lane: smtbmc yices
 cover: smtbmc yices

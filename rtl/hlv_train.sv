@@ -210,27 +210,24 @@ module hlv_train
       .busy_o        (walk_lane_busy)
   );
 
-  // Write each copy from its own thread lane only
+  // Write each copy from its own thread lane only. The data goes to every half-bank of the
+  // copy, and only the enables select the one that holds the line.
   always_comb begin
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-        table_write_o[copy][half_bank] = '0;
-        if (landing_meta[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) begin
-          table_write_o[copy][half_bank].row =
-              MaxRowBits'(landing_meta[copy].set[SetBits-1:BankBits]);
-          for (int way = 0; way < WaysPerHalf; way++) begin
-            table_write_o[copy][half_bank].meta_en[way] =
-                landing_meta[copy].en[(half_bank%2)*WaysPerHalf+way];
-            table_write_o[copy][half_bank].meta[way] =
-                landing_meta[copy].meta[(half_bank%2)*WaysPerHalf+way];
-          end
-        end
-        if (landing_value[copy].en &&
+        table_write_o[copy][half_bank].row =
+            MaxRowBits'(landing_meta[copy].set[SetBits-1:BankBits]);
+        table_write_o[copy][half_bank].value_way = landing_value[copy].way[0];
+        table_write_o[copy][half_bank].values = landing_value[copy].values;
+        table_write_o[copy][half_bank].value_en = landing_value[copy].en &&
             (landing_value[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
-            (landing_value[copy].way[1] == 1'(half_bank % 2))) begin
-          table_write_o[copy][half_bank].value_en = 1'b1;
-          table_write_o[copy][half_bank].value_way = landing_value[copy].way[0];
-          table_write_o[copy][half_bank].values = landing_value[copy].values;
+            (landing_value[copy].way[1] == 1'(half_bank % 2));
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          table_write_o[copy][half_bank].meta[way] =
+              landing_meta[copy].meta[(half_bank%2)*WaysPerHalf+way];
+          table_write_o[copy][half_bank].meta_en[way] =
+              landing_meta[copy].en[(half_bank%2)*WaysPerHalf+way] &&
+              (landing_meta[copy].set[BankBits-1:0] == BankBits'(half_bank / 2));
         end
       end
     end
@@ -277,6 +274,15 @@ module hlv_train
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           table_write_o[copy][half_bank].value_en |-> landing_value[copy].en &&
           (table_write_o[copy][half_bank].values == landing_value[copy].values));
+
+      // Consumers may take the row and values of a copy's write from any half-bank, and
+      // its meta words from any half-bank of the same half
+      a_write_data_common :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].row == table_write_o[copy][half_bank%2].row &&
+          table_write_o[copy][half_bank].meta == table_write_o[copy][half_bank%2].meta &&
+          table_write_o[copy][half_bank].value_way == table_write_o[copy][0].value_way &&
+          table_write_o[copy][half_bank].values == table_write_o[copy][0].values);
 
       a_value_write_has_meta :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -71,8 +71,8 @@ package hlv_train_pkg;
     return way;
   endfunction
 
-  // Identity fields of a meta word
-  /* verilator lint_off UNUSEDSIGNAL */  // the value count and histories are not part of the identity
+  // Identity fields of a meta word. The value count and histories are not part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic hlv_line_id_t hlv_line_id(hlv_meta_t meta);
     hlv_line_id_t id;
     id.domain = meta.domain;

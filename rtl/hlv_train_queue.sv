@@ -61,8 +61,8 @@ module hlv_train_queue
   logic             [          1:0][  PtrBits-1:0] write_ptr_by;
   logic             [          1:0][ FillBits-1:0] count_by;
   logic             [          1:0][ WaitBits-1:0] wait_by;
-  hlv_train_entry_t [          1:0][    Depth-1:0] fifo_by;
-  hlv_train_entry_t [    Depth-1:0]                fifo_d;
+  logic             [StageSize-1:0]                rest_push;
+  hlv_train_entry_t                                first_write;
 
   function automatic logic [PtrBits-1:0] ptr_inc(logic [PtrBits-1:0] ptr);
     return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -122,20 +122,14 @@ module hlv_train_queue
       end else begin
         wait_by[popped] = wait_q;
       end
-
-      // Write the FIFO; a pop from the input stage moves its second entry first
-      fifo_by[popped] = fifo_q;
-      if (rest_push_by[popped][0]) begin
-        fifo_by[popped][write_ptr_q] = pop_stage_by[popped] ? stage_entry_q[1] : stage_entry_q[0];
-      end
-      if (rest_push_by[popped][1]) begin
-        fifo_by[popped][write_ptr_next] = stage_entry_q[1];
-      end
     end
   end
 
   assign drop_full_o = drop_full_by[pop];
-  assign fifo_d = fifo_by[pop];
+  assign rest_push   = rest_push_by[pop];
+
+  // A pop from the input stage moves its second entry into the FIFO first
+  assign first_write = pop_stage ? stage_entry_q[1] : stage_entry_q[0];
 
   // Load the pushes of this thread, oldest first
   always_comb begin
@@ -172,9 +166,15 @@ module hlv_train_queue
     end
   end
 
-  // FIFO storage needs no reset because the count guards it
+  // Write the FIFO slots. The storage needs no reset because the count guards it.
   always_ff @(posedge clk_i) begin
-    fifo_q <= fifo_d;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (rest_push[0] && (write_ptr_q == PtrBits'(slot))) begin
+        fifo_q[slot] <= first_write;
+      end else if (rest_push[1] && (write_ptr_next == PtrBits'(slot))) begin
+        fifo_q[slot] <= stage_entry_q[1];
+      end
+    end
   end
 
   // Assertions
@@ -210,10 +210,10 @@ module hlv_train_queue
     end else begin
       cycle_q <= cycle_q + 1;
       stage_stamp_q <= {2{cycle_q}};
-      if (rest_push_by[pop][0]) begin
+      if (rest_push[0]) begin
         fifo_stamp_q[write_ptr_q] <= rest_stamp[0];
       end
-      if (rest_push_by[pop][1]) begin
+      if (rest_push[1]) begin
         fifo_stamp_q[write_ptr_next] <= rest_stamp[1];
       end
     end

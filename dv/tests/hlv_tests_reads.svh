@@ -413,7 +413,7 @@ task automatic sweep_inval_round(int target);
              start + 261));
 
   // Initializing in the sweep, suppressed until the walk ends, then a miss
-  wait_cycles(4);
+  wait_cycles(5);
   foreach (lookups[i]) begin
     tb_ext_pair_t pair;
     hlv_reason_e expected;
@@ -459,12 +459,14 @@ endtask
 
 // Shared mode with both threads in the same few sets: evictions, caps, held victims and walks
 task automatic test_random_shared_contention();
-  bit [31:0] caps_values[4] = '{32'h0000_0404, 32'h0000_0202, 32'h0000_0103, 32'h0000_0301};
+  bit [31:0] caps_values[4] = '{32'h0000_0404, 32'h0000_0202, 32'h0000_0103, 32'h0000_0004};
+
+  // Three lines of each thread in each of eight sets, one set per bank
   for (int t = 0; t < NumThreads; t++) begin
     core.loads[t].delete();
     core.load_pos[t] = 0;
-    for (int i = 0; i < 40; i++)
-      core.add_load(t, set_pc(3 + 9 * (i % 5), i / 5 + 12 * t),
+    for (int i = 0; i < 24; i++)
+      core.add_load(t, set_pc(3 + 9 * (i % 8), i / 8 + 12 * t),
                     i % 4 == 3 ? PatternRepeating : PatternConstant,
                     64'h0C00_0000_0000_0000 + 64'(i) + 64'(t) * 64'h100, 0, 2);
   end
@@ -473,13 +475,13 @@ task automatic test_random_shared_contention();
   core.flush_percent = 1;
   core.domain_pool[0] = '{0, 3};
   core.domain_pool[1] = '{1, 3};
-  core.domain_change_percent = 1;
+  core.domain_change_percent = 5;
   start_block(1);
   watch_counters();
   for (int part = 0; part < 8; part++) begin
     reg_write(KeyRegCaps, caps_values[part % 4]);
     wait_cycles(1200);
-    if (part == 3) reg_write(KeyRegInval, 32'h3);
+    if (part == 3 || part == 6) reg_write(KeyRegInval, 32'h3);
     if (part == 5) begin
       set_mode(1, 0, 1, 0);
       wait_cycles(300);
@@ -494,6 +496,8 @@ task automatic test_random_shared_contention();
   $display("[%0d] %s: %s", cycle, test_name, model.summary());
   test_check(model.stat_evictions[0] > 0 && model.stat_evictions[1] > 0,
              "a thread never evicted a line of the other");
+  test_check(model.stat_refusals[1] > 0 && model.stat_walk_clears > 0,
+             "no refusal at a cap of 0, or no line cleared by a walk");
   test_check(model.stat_table_checks[0] > 1000 && model.stat_table_checks[1] > 1000,
              "fewer than 1000 table outcomes of a thread were compared");
 endtask

@@ -126,6 +126,7 @@ module hlv_train_tb;
     bit valid;
     bit walk;
     bit read;
+    bit ride;
     bit thread;
     hlv_train_entry_t entry;
     hlv_mode_t mode;
@@ -149,6 +150,7 @@ module hlv_train_tb;
     operation.valid = 1'b0;
     operation.walk = 1'b0;
     operation.read = 1'b0;
+    operation.ride = 1'b0;
     operation.thread = 1'b0;
     operation.entry = '0;
     operation.mode = '0;
@@ -209,6 +211,10 @@ module hlv_train_tb;
 
   // Test controls
   int unsigned busy_percent;
+  int unsigned ride_percent;
+  bit [NumThreads-1:0] ride_offer;
+  int unsigned ride_issues[NumThreads];
+  int unsigned ride_hits;
   bit [NumLanes-1:0] withhold;
   bit withhold_urgent;
   int walk_hold_set;
@@ -316,24 +322,50 @@ module hlv_train_tb;
     return same_line_behind(thread, entry) && (previous_halves[thread] & needed) != needed;
   endfunction
 
-  // Arbiter with lookups modelled as busy read ports of each copy
+  // Arbiter with lookups modelled as busy read ports of each copy. A thread lane offered
+  // a ride shares the reads of a lookup group of its line, which wins its ports unless an
+  // urgent walk operation takes one of them.
   function automatic logic [NumLanes-1:0] arbitrate(
       hlv_lane_req_t [NumLanes-1:0] requests, bit [NumReadCopies-1:0][NumHalfBanks-1:0] busy,
-      bit [NumLanes-1:0] held, bit held_urgent, bit walk_held);
+      bit [NumLanes-1:0] held, bit held_urgent, bit walk_held, bit [NumThreads-1:0] offer,
+      output logic [NumLanes-1:0] rides);
     logic [NumLanes-1:0] grants;
     bit [NumReadCopies-1:0][NumHalfBanks-1:0] taken;
     int unsigned step_lane[6];
     bit step_urgent[6];
     grants = '0;
+    rides = '0;
     taken = '0;
     step_lane = '{WalkLane, 0, 1, 0, 1, WalkLane};
     step_urgent = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
     for (int step = 0; step < 6; step++) begin
       int unsigned lane;
       bit fits;
+      // Riders join the groups that won their trial against the urgent walk
+      if (step == 1) begin
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          bit free;
+          if (!offer[thread] || !requests[thread].valid || !requests[thread].read ||
+              held[thread])
+            continue;
+          free = 1'b1;
+          for (int half = 0; half < 2; half++) begin
+            if (requests[thread].halves[half] &&
+                taken[thread][2*requests[thread].bank+half])
+              free = 1'b0;
+          end
+          if (!free) continue;
+          grants[thread] = 1'b1;
+          rides[thread]  = 1'b1;
+          for (int half = 0; half < 2; half++) begin
+            if (requests[thread].halves[half]) taken[thread][2*requests[thread].bank+half] = 1'b1;
+          end
+        end
+      end
       // Lookups take their ports between urgent and other lane requests
       if (step == 3) taken = taken | busy;
       lane = step_lane[step];
+      if (rides[lane]) continue;
       if (!requests[lane].valid || requests[lane].urgent != step_urgent[step]) continue;
       if (held[lane] && (held_urgent || !step_urgent[step])) continue;
       if (lane == WalkLane && walk_held) continue;
@@ -362,14 +394,18 @@ module hlv_train_tb;
     return grants;
   endfunction
 
-  // Lookups never share their reads with an update here
-  assign lane_ride = '0;
-
   always_comb begin
     lane_grant = '0;
+    lane_ride  = '0;
     if (!init_busy && rst_n)
       lane_grant = arbitrate(
-        lane_req, lookup_busy, withhold, withhold_urgent, walk_hold_set == int'(walk_set)
+        lane_req,
+        lookup_busy,
+        withhold,
+        withhold_urgent,
+        walk_hold_set == int'(walk_set),
+        ride_offer,
+        lane_ride
       );
   end
 
@@ -380,6 +416,39 @@ module hlv_train_tb;
     walk_req.set = walk_set[MaxSetBits-1:0];
     walk_req.domains = walk_domains;
   end
+
+  // Value read of the lookup group whose reads a lane in S1 shares. The group read its
+  // halves of the lane's set in C0, as every lookup of the mode does, and in C1 it reads the
+  // row of the line that it hits there: the flops with this cycle's changes, and the meta
+  // words with this cycle's write of the copy.
+  task automatic lookup_value_read(
+      int unsigned lane, inout hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] values);
+    operation_t operation;
+    bit [1:0] halves;
+    operation = pipe[lane][1];
+    halves = (operation.mode.sharing == SharingShared) ? 2'b11 : (lane != 0 ? 2'b10 : 2'b01);
+    for (int way = 0; way < NumWays; way++) begin
+      int unsigned hb;
+      int unsigned row;
+      hlv_meta_t word;
+      if (!halves[way/2] || !landed_valid[operation.set][way] ||
+          landed_owner[operation.set][way] != lane)
+        continue;
+      hb   = 2 * operation.bank + way / 2;
+      word = meta_array[lane][hb][way%2][operation.row];
+      if (table_write[lane][hb].meta_en[way%2] && table_write[lane][hb].row == operation.row)
+        word = table_write[lane][hb].meta[way%2];
+      if (word.domain != operation.entry.domain || word.tag != operation.entry.tag) continue;
+      row = 2 * operation.row + way % 2;
+      ride_hits++;
+      if (table_write[lane][hb].value_en &&
+          {table_write[lane][hb].row, table_write[lane][hb].value_way} == row) begin
+        values[lane][hb] = random_values();
+        undefined_reads[1]++;
+      end else values[lane][hb] = value_array[lane][hb][row];
+      return;
+    end
+  endtask
 
   // Fields of a thread lane request. The partitioned half is exact, and in shared mode
   // a request may cover more halves than it needs unless the exact check is on.
@@ -539,7 +608,9 @@ module hlv_train_tb;
         operation.row = set_row(head.entry.set);
         operation.halves = lane_req[thread].halves;
         operation.read = lane_req[thread].read;
+        operation.ride = lane_ride[thread];
         if (!lane_req[thread].read) unread_issues[thread]++;
+        if (lane_ride[thread]) ride_issues[thread]++;
         if (suppress != '0) check_request_fields(thread, head);
         previous_issue[thread] = cycle;
         previous_entry[thread] = head.entry;
@@ -912,6 +983,8 @@ module hlv_train_tb;
         else if (!pipe[lane][1].valid) error($sformatf("lane %0d value read outside S1", lane));
         else if (!pipe[lane][1].read)
           error($sformatf("lane %0d value read without a granted read port", lane));
+        else if (pipe[lane][1].ride)
+          error($sformatf("lane %0d value read while sharing a lookup's reads", lane));
         else if (!pipe[lane][1].halves[lane_value_read[lane].half] ||
                  lane_value_read[lane].row[RowBits:1] != pipe[lane][1].row)
           error($sformatf(
@@ -1014,6 +1087,9 @@ module hlv_train_tb;
           next_values[lane][hb] = random_values();
           undefined_reads[1]++;
         end else next_values[lane][hb] = value_array[lane][hb][row];
+      end
+      for (int lane = 0; lane < NumThreads; lane++) begin
+        if (pipe[lane][1].valid && pipe[lane][1].ride) lookup_value_read(lane, next_values);
       end
       for (int thread = 0; thread < NumThreads; thread++) begin
         for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1184,6 +1260,8 @@ module hlv_train_tb;
       for (int hb = 0; hb < NumHalfBanks; hb++)
       lookup_busy[copy][hb] <= ($urandom_range(99) < busy_percent);
     end
+    for (int thread = 0; thread < NumThreads; thread++)
+    ride_offer[thread] <= ($urandom_range(99) < ride_percent);
     for (int port = 0; port < NumLookupPorts; port++) begin
       if (sweep_set >= 0) next_sets[port] = (sweep_set + port) % NumSets;
       else if (pipe[port][3].valid) next_sets[port] = pipe[port][3].set;
@@ -1315,6 +1393,7 @@ module hlv_train_tb;
     $display("RUN  %s", name);
     mode <= start_mode;
     busy_percent = 0;
+    ride_percent = 0;
     withhold <= '0;
     withhold_urgent <= 1'b0;
     walk_hold_set <= -1;
@@ -1350,6 +1429,8 @@ module hlv_train_tb;
     flag_checks = 0;
     undefined_reads = '{0, 0, 0};
     unread_issues = '{0, 0};
+    ride_issues = '{0, 0};
+    ride_hits = 0;
     walks_done = 0;
     clear_cycle = -1;
     share_pending = 1'b0;
@@ -1456,12 +1537,15 @@ module hlv_train_tb;
         "     undefined reads: meta %0d, values %0d, counters %0d; flag checks %0d; walks %0d; same-cycle victim pairs %0d, held exclusions %0d, partition clears %0d",
         undefined_reads[0], undefined_reads[1], undefined_reads[2], flag_checks, walks_done,
         model.same_cycle_pairs, model.held_exclusions, model.partition_clears);
+    if (ride_issues[0] + ride_issues[1] > 0)
+      $display("     shared lookup reads: %0d, of which the lookup hit %0d", ride_issues[0] +
+               ride_issues[1], ride_hits);
     for (int thread = 0; thread < NumThreads; thread++) begin
       $display(
-          "     thread %0d: pushed %0d, written %0d, allocated %0d, queue full %0d, stale %0d, suppressed %0d, refused %0d, issued without a read %0d",
+          "     thread %0d: pushed %0d, written %0d, allocated %0d, queue full %0d, stale %0d, suppressed %0d, refused %0d, issued without a read %0d, sharing a lookup's reads %0d",
           thread, pushes[thread], dut_events[thread].written, dut_events[thread].allocation,
           dut_events[thread].queue_full, dut_events[thread].stale, dut_events[thread].suppressed,
-          dut_events[thread].refusal, unread_issues[thread]);
+          dut_events[thread].refusal, unread_issues[thread], ride_issues[thread]);
     end
     if (test_errors == 0) begin
       passed++;

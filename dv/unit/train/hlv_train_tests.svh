@@ -237,6 +237,48 @@ task automatic test_followers();
   finish_test();
 endtask
 
+// Updates that share the reads of a lookup group of their line. The lookup reads the row of
+// the line it hits in its own view, and a line written by the update issued one or two
+// cycles before reaches the sharing update only by forwarding.
+task automatic test_ride();
+  logic [63:0] values[4];
+  values = '{ValueA, ValueB, ValueC, ValueD};
+  start_test("ride", shared_mode(4, 4));
+  ride_percent = 100;
+  for (int i = 0; i < 4; i++) train_settled(i[0], 3, 20 + i, 10'h0a0 + i, ValueA);
+
+  // Alternate lookup outcomes of one line each cycle, so that no update follows
+  for (int i = 0; i < 40; i++) begin
+    hlv_train_entry_t entry0;
+    hlv_train_entry_t entry1;
+    entry0 = (i % 2 == 0) ? lookup_entry(1'b0, 3, 20, 10'h0a0, values[i%3]) :
+        miss_entry(3, 20, 10'h0a0, values[i%3]);
+    entry1 = (i % 3 == 0) ? miss_entry(3, 21, 10'h0a1, values[(i+1)%4]) :
+        lookup_entry(1'b1, 3, 21, 10'h0a1, values[(i+1)%4]);
+    cycle_push(1'b1, 1'b0, entry0, 1'b1, 1'b1, entry1);
+  end
+  idle(6);
+  expect_scenario(ride_issues[0] >= 30 && ride_issues[1] >= 20, $sformatf(
+                  "updates shared lookup reads %0d and %0d times", ride_issues[0], ride_issues[1]));
+
+  // Lines evicted by the other thread and new lines beside sharing updates
+  for (int i = 0; i < 120; i++) begin
+    bit thread;
+    int unsigned set;
+    thread = $urandom_range(1);
+    set = 20 + $urandom_range(3);
+    ride_percent = 25 * $urandom_range(4);
+    if ($urandom_range(2) == 0)
+      cycle_push(1'b1, thread, miss_entry(3, set, 10'h0b0 + $urandom_range(5), values[i%4]));
+    else
+      cycle_push(1'b1, thread, lookup_entry(thread, 3, set, 10'h0a0 + $urandom_range(5), values[i%4]
+                 ));
+    idle($urandom_range(2));
+  end
+  expect_scenario(ride_hits > 40, $sformatf("lookup groups hit %0d times", ride_hits));
+  finish_test();
+endtask
+
 // Two loads of one thread with equal set and tag train one line
 task automatic test_aliasing();
   start_test("aliasing", default_mode());
@@ -866,6 +908,7 @@ task automatic test_random(int unsigned seed, int unsigned cycles);
 
     // Lookup pressure and held grants
     if (i % 100 == 0) busy_percent = ($urandom_range(3) == 0) ? 90 : 10 * $urandom_range(5);
+    if (i % 100 == 50) ride_percent = 20 * $urandom_range(3);
     if ($urandom_range(99) < 2) begin
       withhold <= 3'($urandom_range(7));
       withhold_urgent <= $urandom_range(1);
@@ -915,6 +958,7 @@ initial begin
   withhold <= '0;
   withhold_urgent <= 1'b0;
   busy_percent = 0;
+  ride_percent = 0;
   test_suppress <= '0;
   walk_command <= 1'b0;
   walk_command_domains <= '0;
@@ -931,6 +975,7 @@ initial begin
   end
   if (only == "" || only == "stale") test_stale();
   if (only == "" || only == "followers") test_followers();
+  if (only == "" || only == "ride") test_ride();
   if (only == "" || only == "aliasing") test_aliasing();
   if (only == "" || only == "penalty_floor") test_penalty_floor();
   if (only == "" || only == "profile_switch") test_profile_switch();
