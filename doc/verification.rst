@@ -187,7 +187,8 @@ shows are listed at the end of this section.
      - PDR
      - ``hlv_vpq`` with ``hlv_validate``: every entry is held exactly while
        a shadow built from the specification holds it, and is freed once,
-       by the commit or flush that the specification names.
+       by the commit or flush that the specification names. Grants go to
+       requests only.
      - None
    * - ``flush_thread0``, ``flush_thread1``
      - PDR
@@ -205,8 +206,11 @@ shows are listed at the end of this section.
        the write of C1.
      - At most one line per thread, domain and tag in a set
        (``lines_induction``). Table writes, flop changes, lane requests and
-       counters are free, limited to one line write per copy per cycle and
-       to value reads after a granted read.
+       counters are free, within the limits of ``hlv_train``: one line
+       write per copy per cycle, with its row and data common to the
+       copy's half-banks, and value reads only after a granted read of
+       that half (``lines_induction``). VPQ grants go to requests only
+       (``vpq_pdr``).
    * - ``lines_induction``
      - k-induction, depth 8
      - ``hlv_train`` with ``hlv_alloc``: a thread never holds two valid
@@ -214,7 +218,9 @@ shows are listed at the end of this section.
        flops and its own copy. Three invariants support it: once
        partitioned mode has settled every line lies in its owner's half,
        the words that an update holds in S2 equal its copy, and an update
-       of a line writes the domain and tag it was issued with.
+       of a line writes the domain and tag it was issued with. The task
+       also shows the limits that ``isolation_induction`` places on the
+       training side.
      - Grants as ``arbiter_pdr`` shows, mode changes and the sweep as
        ``ctx_pdr`` shows. Queue heads, walked domains and NRU bits are
        free, so any order of updates and any victim among the candidates
@@ -225,7 +231,8 @@ shows are listed at the end of this section.
        row. Grants go to requests only, a lane shares a lookup's reads only
        with a read request, and a walk operation is never granted with a
        thread lane that reads a half of its bank.
-     - A walk operation is urgent only after waiting (``train_lane``).
+     - A walk operation is urgent only after waiting (``train_lane``), and a
+       thread lane reads only its own copy (``lines_induction``).
    * - ``ctx_pdr``
      - PDR
      - ``hlv_ctx``: the partition clear comes exactly two cycles after the
@@ -264,13 +271,12 @@ The cover tasks (``vpq_cover``, ``flush_cover``, ``isolation_cover``,
 ``lines_cover``, ``arbiter_cover``, ``ctx_cover``, ``train_cover_lane`` and
 ``train_cover_bound``) reach a commit after writeback and a squash beside the
 other thread's entries, two flushed copies that differ in the other thread, a
-prediction on every port, one from a line written
-in C1 and one beside the other thread's line of the same domain and tag, the
-same domain and tag held by both threads, a set full of one thread's lines,
-an update finding the line that an older update is still allocating, an
-urgent update refused and then granted, a partition clear followed by a
-return to shared mode, a written update, and an update that issues behind
-two urgent updates.
+prediction on every port, one from a line written in C1 and one beside the
+other thread's line of the same domain and tag, the same domain and tag held
+by both threads, a set full of one thread's lines, an update finding the line
+that an older update is still allocating, an urgent update refused and then
+granted, a partition clear followed by a return to shared mode, a written
+update, and an update that issues behind two urgent updates.
 
 The formal configuration differs from the default as follows.
 
@@ -306,14 +312,12 @@ Note the following limits of the proofs.
 - The isolation and uniqueness proofs hold the meta words of one set, chosen
   freely at the start, and reads of every other set return free data. Because
   every set is handled alike, the properties then hold for every set.
-- Some assumptions are shown by no proof. The limits that the isolation
-  harness places on the training side are checked only by assertions in
-  simulation (``a_copy_one_meta_write``, ``a_copy_one_value_write``,
-  ``a_lane_value_read_granted``, ``a_vpq_grant_requested``,
-  ``a_thread_lane_only_allocates`` and ``a_walk_only_clears``). That no
-  commit arrives in the first cycle after reset or during the sweep follows
-  from the interface specification, because transfers are ignored while
-  ``ready_o`` is low and lookups take no VPQ entry during the sweep.
+- Two assumptions are shown by no proof. That no commit arrives in the
+  first cycle after reset or during the sweep follows from the interface
+  specification, because transfers are ignored while ``ready_o`` is low and
+  lookups take no VPQ entry during the sweep. The arbiter harness gives each
+  lookup its halves by the rule of ``hlv_lookup`` (both halves in shared
+  mode, its thread's half otherwise), restated in the harness.
 
 Mutants
 -------

@@ -165,7 +165,8 @@ module hlv_formal_isolation
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  // Constrain the training unit and the VPQ as their own assertions state
+  // Constrain the training unit and the VPQ as the line uniqueness and VPQ
+  // proofs show of them
   logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_written;
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] values_written;
 
@@ -194,6 +195,12 @@ module hlv_formal_isolation
       for (int copy = 0; copy < NumReadCopies; copy++) begin
         assume (at_most_one(16'(meta_written[copy])));
         assume (at_most_one(16'(values_written[copy])));
+        for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+          assume (table_write_i[copy][half_bank].row == table_write_i[copy][0].row &&
+                  table_write_i[copy][half_bank].meta == table_write_i[copy][half_bank%2].meta &&
+                  table_write_i[copy][half_bank].value_way == table_write_i[copy][0].value_way &&
+                  table_write_i[copy][half_bank].values == table_write_i[copy][0].values);
+        end
       end
     end
   end

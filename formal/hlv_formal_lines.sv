@@ -347,6 +347,76 @@ module hlv_formal_lines
         u_train.g_thread[thread].u_lane.s2_set_q[SetBits-1:0] != watch_set_q || word_agrees == '1);
   end
 
+  // Keep the writes, flop changes and value reads within the limits that the
+  // isolation proof assumes of the training unit
+  function automatic logic at_most_one(logic [15:0] bits);
+    return (bits & (bits - 1'b1)) == '0;
+  endfunction
+
+  logic [NumLanes-1:0] lane_grant_q;
+  logic [NumLanes-1:0] lane_ride_q;
+  logic [NumLanes-1:0] lane_read_q;
+  logic [NumLanes-1:0][1:0] lane_halves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_grant_q  <= '0;
+      lane_ride_q   <= '0;
+      lane_read_q   <= '0;
+      lane_halves_q <= '0;
+    end else begin
+      lane_grant_q <= lane_grant_i;
+      lane_ride_q  <= lane_ride_i;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_read_q[lane]   <= lane_req[lane].read;
+        lane_halves_q[lane] <= lane_req[lane].halves;
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < NumReadCopies; copy++) begin : g_copy
+    logic [NumHalfBanks-1:0][WaysPerHalf-1:0] meta_written;
+    logic [NumHalfBanks-1:0] values_written;
+    logic [NumHalfBanks-1:0] data_common;
+
+    always_comb begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        meta_written[half_bank] = table_write[copy][half_bank].meta_en;
+        values_written[half_bank] = table_write[copy][half_bank].value_en;
+        data_common[half_bank] = table_write[copy][half_bank].row == table_write[copy][0].row &&
+            table_write[copy][half_bank].meta == table_write[copy][half_bank%2].meta &&
+            table_write[copy][half_bank].value_way == table_write[copy][0].value_way &&
+            table_write[copy][half_bank].values == table_write[copy][0].values;
+      end
+    end
+
+    a_one_write_per_copy :
+    assert property (@(posedge clk_i) !rst_ni || (at_most_one(
+        16'(meta_written)
+    ) && at_most_one(
+        16'(values_written)
+    )));
+
+    a_write_data_common :
+    assert property (@(posedge clk_i) !rst_ni || data_common == '1);
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    a_value_read_granted :
+    assert property (@(posedge clk_i) !rst_ni || !lane_value_read[lane].valid ||
+        (lane != WalkLane && lane_grant_q[lane] && lane_read_q[lane] && !lane_ride_q[lane] &&
+         lane_halves_q[lane][lane_value_read[lane].half]));
+  end
+
+  a_flop_changes :
+  assert property (@(posedge clk_i) !rst_ni || (!line_change[WalkLane].allocate &&
+      (!line_change[0].allocate || line_change[0].clear == '0) &&
+      (!line_change[1].allocate || line_change[1].clear == '0)));
+
+  a_lane_own_copy :
+  assert property (@(posedge clk_i) !rst_ni || ((!lane_req[0].valid || !lane_req[0].copy) &&
+      (!lane_req[1].valid || lane_req[1].copy)));
+
   // Reach the same key in both threads, a set full of one thread's lines, and an
   // update that finds the line an older update of its thread is still allocating
   c_key_in_both_threads :

@@ -344,8 +344,11 @@ module hlv_formal_vpq
   cover property (@(posedge clk_i) rst_ni && flush_retire[ThreadEntries] && held_q[1] &&
       !flush_retire[1] && !commit_retire[1]);
 
-  // Grants stay in the requester's range
+  // Grants go to requests only and stay in the requester's range
   for (genvar port = 0; port < NumLookupPorts; port++) begin : g_port
+    a_grant_requested :
+    assert property (@(posedge clk_i) !rst_ni || !grant[port] || alloc_i[port].valid);
+
     a_grant_range :
     assert property (@(posedge clk_i) !rst_ni || !grant[port] ||
         ((32'(grant_idx[port]) >= ThreadEntries) == alloc_i[port].thread &&

@@ -210,21 +210,15 @@ module hlv_lookup
   copy_write_t [NumReadCopies-1:0] copy_write_q;
   hlv_values_t [NumReadCopies-1:0] copy_values_q;
 
-  // Reduce the half-bank writes of a copy to its one line
+  // Locate the line of each copy's write. Its row, its values and the meta
+  // words of each half are the same on every half-bank of the copy, so only
+  // the enables are searched.
   always_comb begin
     for (int unsigned c = 0; c < NumReadCopies; c++) begin
-      hlv_meta_t   [NumHalfBanks-1:0][WaysPerHalf-1:0] meta_field;
-      hlv_meta_t   [ WaysPerHalf-1:0]                  meta_pair;
-      row_t        [NumHalfBanks-1:0]                  row_field;
-      logic        [NumHalfBanks-1:0]                  value_way_field;
-      hlv_values_t [NumHalfBanks-1:0]                  values_field;
+      hlv_meta_t [WaysPerHalf-1:0] meta_pair;
 
       copy_write[c] = '0;
       for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        meta_field[hb] = table_write_i[c][hb].meta;
-        row_field[hb] = row_t'(table_write_i[c][hb].row);
-        value_way_field[hb] = table_write_i[c][hb].value_way;
-        values_field[hb] = table_write_i[c][hb].values;
         if (|table_write_i[c][hb].meta_en) begin
           copy_write[c].meta_en = 1'b1;
           copy_write[c].meta_half_bank |= half_bank_t'(hb);
@@ -235,12 +229,12 @@ module hlv_lookup
           copy_write[c].value_half_bank |= half_bank_t'(hb);
         end
       end
-      copy_write[c].meta_row = row_field[copy_write[c].meta_half_bank];
-      meta_pair = meta_field[copy_write[c].meta_half_bank];
+      meta_pair = table_write_i[c][copy_write[c].meta_half_bank[0]].meta;
+      copy_write[c].meta_row = row_t'(table_write_i[c][0].row);
       copy_write[c].meta = meta_pair[copy_write[c].meta_way];
-      copy_write[c].value_row = row_field[copy_write[c].value_half_bank];
-      copy_write[c].value_way = value_way_field[copy_write[c].value_half_bank];
-      copy_values[c] = values_field[copy_write[c].value_half_bank];
+      copy_write[c].value_row = row_t'(table_write_i[c][0].row);
+      copy_write[c].value_way = table_write_i[c][0].value_way;
+      copy_values[c] = table_write_i[c][0].values;
     end
   end
 
@@ -640,6 +634,16 @@ module hlv_lookup
 
     a_copy_one_value_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(values_written[c]));
+
+    // The write data of a copy is common to its half-banks
+    for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_half_bank
+      a_write_data_common :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_i[c][hb].row == table_write_i[c][0].row &&
+          table_write_i[c][hb].meta == table_write_i[c][hb%2].meta &&
+          table_write_i[c][hb].value_way == table_write_i[c][0].value_way &&
+          table_write_i[c][hb].values == table_write_i[c][0].values);
+    end
   end
 
   for (genvar lane = 0; lane < NumThreads; lane++) begin : g_lane_assert

@@ -29,6 +29,7 @@ module hlv_table
   localparam int unsigned ValueRows = 64;
   localparam int unsigned MetaAddrBits = $clog2(MetaRows);
   localparam int unsigned ValueAddrBits = $clog2(ValueRows);
+  localparam int unsigned NumHalves = NumWays / WaysPerHalf;
 
   // Check that a value row {set in bank, way in half} fits the macro
   if (RowBits + 1 > ValueAddrBits) begin : g_depth_error
@@ -37,10 +38,9 @@ module hlv_table
 
   logic                                                                       meta_init_write;
   logic             [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
-  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][  MetaAddrBits-1:0] meta_wr_addr;
-  hlv_meta_t        [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_data;
-  logic             [NumReadCopies-1:0][NumHalfBanks-1:0]                     value_wr_en;
-  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][ ValueAddrBits-1:0] value_wr_addr;
+  logic             [NumReadCopies-1:0][  MetaAddrBits-1:0]                   meta_wr_addr;
+  hlv_meta_t        [NumReadCopies-1:0][   NumHalves-1:0][   WaysPerHalf-1:0] meta_wr_data;
+  logic             [NumReadCopies-1:0][ ValueAddrBits-1:0]                   value_wr_addr;
   logic             [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_en;
   logic             [   NumThreads-1:0][    NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
   hlv_counter_row_t [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_data;
@@ -48,19 +48,23 @@ module hlv_table
   // Skip sweep rows beyond the meta depth
   assign meta_init_write = init_meta_i && ((init_row_i >> RowBits) == '0);
 
-  // Select meta writes of each copy, the sweep clearing both copies first
+  // Select meta writes of each copy, the sweep clearing both copies first.
+  // The row, the values and each half's meta words of a copy's write are the
+  // same on every half-bank, so they are taken once.
   always_comb begin
     for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
-      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        if (init_meta_i) begin
-          meta_wr_en[copy][hb]   = {WaysPerHalf{meta_init_write}};
-          meta_wr_addr[copy][hb] = MetaAddrBits'(init_row_i);
-          meta_wr_data[copy][hb] = '0;
-        end else begin
-          meta_wr_en[copy][hb]   = table_write_i[copy][hb].meta_en;
-          meta_wr_addr[copy][hb] = MetaAddrBits'(table_write_i[copy][hb].row[RowBits-1:0]);
-          meta_wr_data[copy][hb] = table_write_i[copy][hb].meta;
+      if (init_meta_i) begin
+        meta_wr_addr[copy] = MetaAddrBits'(init_row_i);
+        meta_wr_data[copy] = '0;
+      end else begin
+        meta_wr_addr[copy] = MetaAddrBits'(table_write_i[copy][0].row[RowBits-1:0]);
+        for (int unsigned half = 0; half < NumHalves; half++) begin
+          meta_wr_data[copy][half] = table_write_i[copy][half].meta;
         end
+      end
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        meta_wr_en[copy][hb] = init_meta_i ? {WaysPerHalf{meta_init_write}} :
+            table_write_i[copy][hb].meta_en;
       end
     end
   end
@@ -68,12 +72,9 @@ module hlv_table
   // Address the value row by set and way in half
   always_comb begin
     for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
-      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        value_wr_en[copy][hb] = table_write_i[copy][hb].value_en;
-        value_wr_addr[copy][hb] = ValueAddrBits'({
-          table_write_i[copy][hb].row[RowBits-1:0], table_write_i[copy][hb].value_way
-        });
-      end
+      value_wr_addr[copy] = ValueAddrBits'({
+        table_write_i[copy][0].row[RowBits-1:0], table_write_i[copy][0].value_way
+      });
     end
   end
 
@@ -107,8 +108,8 @@ module hlv_table
             .rd_addr_i(MetaAddrBits'(meta_rd_row_i[copy][hb])),
             .rd_data_o(meta_rd_data_o[copy][hb][way]),
             .wr_en_i  (meta_wr_en[copy][hb][way]),
-            .wr_addr_i(meta_wr_addr[copy][hb]),
-            .wr_data_i(meta_wr_data[copy][hb][way]),
+            .wr_addr_i(meta_wr_addr[copy]),
+            .wr_data_i(meta_wr_data[copy][hb%NumHalves][way]),
             .wr_mask_i({MetaBits{1'b1}})
         );
       end
@@ -127,9 +128,9 @@ module hlv_table
             .rd_en_i  (value_rd_en_i[copy][hb]),
             .rd_addr_i(ValueAddrBits'(value_rd_row_i[copy][hb])),
             .rd_data_o(value_rd_data_o[copy][hb][slot]),
-            .wr_en_i  (value_wr_en[copy][hb]),
-            .wr_addr_i(value_wr_addr[copy][hb]),
-            .wr_data_i(table_write_i[copy][hb].values[slot]),
+            .wr_en_i  (table_write_i[copy][hb].value_en),
+            .wr_addr_i(value_wr_addr[copy]),
+            .wr_data_i(table_write_i[copy][0].values[slot]),
             .wr_mask_i({ValueBits{1'b1}})
         );
       end
