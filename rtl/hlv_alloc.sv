@@ -62,7 +62,6 @@ module hlv_alloc
   // Changes of this cycle
   set_t            [  NumLanes-1:0]                    change_set;
   set_mask_t       [  NumLanes-1:0]                    change_hit;
-  logic            [  NumLanes-1:0][      NumSets-1:0][NumWays-1:0] change_ways;
   logic            [  NumLanes-1:0][      NumWays-1:0] alloc_ways;
   logic            [   NumWays-1:0]                    walk_clear;
   logic            [   NumWays-1:0]                    walk_taken;
@@ -212,6 +211,8 @@ module hlv_alloc
   end
 
   // Apply the changes at the end of the cycle, in the order of landed_flags
+  logic [NumLanes-1:0][NumSets-1:0][NumWays-1:0] change_ways;
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       change_hit[lane] = decode_set(change_set[lane]);
@@ -336,9 +337,8 @@ module hlv_alloc
       candidates[thread] = allowed[thread] & ~held_ways[thread];
       first_refuse[thread] = candidates[thread] == '0;
       victim_nru[thread] = nru_q[victim_req_i[thread].set[SetBits-1:0]];
-      first_pick[thread] = NumWays'(1) << pick_way(
-        candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]
-      );
+      first_pick[thread] = NumWays'(1) <<
+          pick_way(candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]);
     end
   end
 
@@ -359,9 +359,8 @@ module hlv_alloc
         );
       end else begin
         victim_rsp_o[thread].refuse = victim_req_i[thread].valid && first_refuse[thread];
-        victim_rsp_o[thread].way = pick_way(
-          candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]
-        );
+        victim_rsp_o[thread].way =
+            pick_way(candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]);
       end
     end
   end

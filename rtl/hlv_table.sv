@@ -36,14 +36,14 @@ module hlv_table
     $error("hlv_table: %0d row bits do not fit the %0d-row macros", RowBits, ValueRows);
   end
 
-  logic                                                                       meta_init_write;
-  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
-  logic             [NumReadCopies-1:0][  MetaAddrBits-1:0]                   meta_wr_addr;
-  hlv_meta_t        [NumReadCopies-1:0][   NumHalves-1:0][   WaysPerHalf-1:0] meta_wr_data;
-  logic             [NumReadCopies-1:0][ ValueAddrBits-1:0]                   value_wr_addr;
-  logic             [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_en;
-  logic             [   NumThreads-1:0][    NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
-  hlv_counter_row_t [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_data;
+  logic                                                                        meta_init_write;
+  logic             [NumReadCopies-1:0][ NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
+  logic             [NumReadCopies-1:0][ MetaAddrBits-1:0]                     meta_wr_addr;
+  hlv_meta_t        [NumReadCopies-1:0][    NumHalves-1:0][   WaysPerHalf-1:0] meta_wr_data;
+  logic             [NumReadCopies-1:0][ValueAddrBits-1:0]                     value_wr_addr;
+  logic             [   NumThreads-1:0][     NumSlots-1:0]                     counter_wr_en;
+  logic             [   NumThreads-1:0][     NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
+  hlv_counter_row_t [   NumThreads-1:0][     NumSlots-1:0]                     counter_wr_data;
 
   // Skip sweep rows beyond the meta depth
   assign meta_init_write = init_meta_i && ((init_row_i >> RowBits) == '0);

@@ -329,6 +329,15 @@ module hlv_train
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         unread_issue_q[thread] |-> !lane_value_read_o[thread].valid);
   end
+
+  // Written three cycles after issue unless dropped on the way
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_finish_assert
+    a_issued_update_finished :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $past(issue[thread], 3) |->
+        lane_written[thread] || $past(lane_cancel[thread]) ||
+        $past(lane_stale[thread] || lane_refusal[thread], 2));
+  end
 `endif
 
 endmodule

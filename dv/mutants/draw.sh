@@ -10,7 +10,7 @@ count=${1:-30}
 seed=${SEED:-hlv-mutants}
 cd "$root"
 
-units=(rtl/hlv_lookup.sv rtl/hlv_conf.sv rtl/hlv_table.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv
+units=(rtl/hlv_lookup.sv rtl/hlv_lookup_arb.sv rtl/hlv_conf.sv rtl/hlv_table.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv
   rtl/hlv_train.sv rtl/hlv_train_queue.sv rtl/hlv_train_lane.sv rtl/hlv_train_update.sv
   rtl/hlv_train_walk.sv rtl/hlv_train_snoop.sv rtl/hlv_alloc.sv rtl/hlv_ctx.sv
   rtl/hlv_ctx_walk.sv rtl/hlv_ctx_counters.sv)
@@ -78,7 +78,8 @@ candidates | while IFS=$'\t' read -r kind file line op; do
     printf '%s\t%s\t%s\t%s\n' "$kind" "$file" "$line" "$op"
   fi
 done >"$all"
-half=$((count / 2))
+# Take half of the new rows from control lines unless CONTROL says how many
+half=${CONTROL:-$((count / 2))}
 random_source() { yes "$seed" | head -c 1048576; }
 {
   grep '^control' "$all" | shuf -n "$half" --random-source=<(random_source)
