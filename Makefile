@@ -8,9 +8,13 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: ci lint test elab formal synth workloads targets mutants clean
+CHECKS := lint test elab formal mutants coverage
 
-ci: lint test elab formal mutants
+.PHONY: ci $(CHECKS) synth workloads targets clean
+
+# Run the checks side by side with make -k -j -O ci, as .ci/run does
+ci: $(CHECKS)
+	@echo "$(words $(CHECKS)) passed, 0 failed"
 
 # Lint both shipped builds: the full-size block and the layout configuration
 lint:
@@ -25,7 +29,11 @@ lint:
 	@echo "lint: passed"
 
 test:
-	BUILD_DIR=$(BUILD) dv/run_all.sh
+	BUILD_DIR=$(BUILD)/test COVERAGE_DIR=$(BUILD)/test/coverage dv/run_all.sh
+
+# Measure over the data that the tests leave
+coverage: test
+	COVERAGE_DIR=$(BUILD)/test/coverage BUILD_DIR=$(BUILD)/coverage dv/coverage/run.sh
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -52,8 +60,10 @@ workloads:
 targets:
 	BUILD_DIR=$(BUILD)/trace dv/trace/run.sh
 
+# Mutants run at low priority, so that in make ci the proofs, each one thread
+# and the longest path of the run, keep their cores
 mutants:
-	BUILD_DIR=$(BUILD)/mutants dv/mutants/run.sh
+	BUILD_DIR=$(BUILD)/mutants nice -n 10 dv/mutants/run.sh
 
 formal:
 	BUILD_DIR=$(BUILD)/formal formal/run.sh

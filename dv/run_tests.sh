@@ -4,51 +4,94 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/dv}
+coverage=${COVERAGE_DIR:-}
+jobs=${TEST_JOBS:-4}
 filter=${1:-}
-list=$root/dv/tests/tests.list
 known=$root/dv/tests/known_issues.list
-
-# Build
-echo "building testbench in $build"
+cd "$root"
 mkdir -p "$build"
-sources=$(sed "s|^|$root/|" "$root/rtl/hlv.f")
+
+# Select the tests
+selected=$build/selected.list
+cat dv/tests/tests.list dv/tests/tests_extra.list | while read -r test seed cycles; do
+  case "$test" in '' | '#'*) continue ;; esac
+  if [ -n "$filter" ] && ! [[ "$test" =~ $filter ]]; then continue; fi
+  echo "$test $seed${cycles:+ $cycles}"
+done >"$selected"
+rm -f "$build"/*.result
+
+# Name the coverage file of every test that must pass, before anything can fail.
+# Paths stay relative to the repository, so that every suite names a source alike.
+instrument=()
+if [ -n "$coverage" ]; then
+  mkdir -p "$coverage"
+  rm -f "$coverage"/*.dat
+  while read -r test seed _; do
+    grep -sqE "^$test[[:space:]]+$seed([[:space:]]|\$)" "$known" || echo "$test.$seed.dat"
+  done <"$selected" >"$coverage/expected.list"
+  instrument=(--coverage-line --coverage-user -f dv/cover/cover.f)
+fi
+
+# Build at -O0, because compiling the tests takes far longer than running them
+echo "building testbench in $build${coverage:+ with coverage}"
 if ! verilator --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique -j 2 \
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_top -Mdir "$build/obj" -o tb_top \
-    -I"$root/rtl" -I"$root/dv/tb" -I"$root/dv/tests" \
-    -CFLAGS "-I$root/sw -O1" \
-    $sources "$root/dv/tb/hlv_tb_pkg.sv" "$root/dv/tb/tb_top.sv" "$root/dv/tb/hlv_regs_dpi.c" \
-    > "$build/build.log" 2>&1; then
+    -Irtl -Idv/tb -Idv/tests \
+    -CFLAGS "-I$root/sw -O0" \
+    -f rtl/hlv.f "${instrument[@]}" dv/tb/hlv_tb_pkg.sv dv/tb/tb_top.sv dv/tb/hlv_regs_dpi.c \
+    >"$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
 fi
 
-# Run
+# Run one test and leave its verdict in test.seed.result. With STOP_AT_FAILURE
+# set, a failure stops xargs from starting more tests, and the tests that did
+# not run count as failed.
+run_one() {
+  local test=$1 seed=$2 cycles=${3:-}
+  local log=$build/$test.$seed.log result=$build/$test.$seed.result
+  local args=(+test="$test" +seed="$seed" +verilator+seed+"$seed")
+  [ -n "$cycles" ] && args+=(+cycles="$cycles")
+  [ -n "$coverage" ] && args+=(+verilator+coverage+file+"$coverage/$test.$seed.dat")
+  "$build/obj/tb_top" "${args[@]}" >"$log" 2>&1
+  if grep -q "^RESULT PASS $test $seed\$" "$log"; then
+    echo "PASS $test $seed" >"$result"
+  elif grep -sqE "^$test[[:space:]]+$seed([[:space:]]|\$)" "$known"; then
+    { echo "FAIL $test $seed (known issue, $log)"; grep -m 3 "ERROR" "$log"; } >"$result"
+  else
+    { echo "FAIL $test $seed ($log)"; grep -m 3 -E "ERROR|RESULT|%Error" "$log"; } >"$result"
+    cat "$result"
+    [ -n "${STOP_AT_FAILURE:-}" ] && exit 255
+    return 0
+  fi
+  cat "$result"
+}
+export -f run_one
+export build coverage known
+
+# Run the tests side by side
+echo "running $(wc -l <"$selected") tests, $jobs at a time"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$selected"
+
+# Count the verdicts; a test without one failed
 passed=0
 failed=0
 waived=0
-while read -r test seed cycles; do
-  case "$test" in ''|'#'*) continue ;; esac
-  if [ -n "$filter" ] && ! [[ "$test" =~ $filter ]]; then continue; fi
-  log=$build/$test.$seed.log
-  "$build/obj/tb_top" +test="$test" +seed="$seed" ${cycles:++cycles=$cycles} +verilator+seed+"$seed" \
-    > "$log" 2>&1
-  if grep -q "^RESULT PASS $test $seed\$" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $test $seed"
-  elif grep -qE "^$test[[:space:]]+$seed[[:space:]]" "$known" 2>/dev/null; then
-    waived=$((waived + 1))
-    echo "FAIL $test $seed (known issue, $log)"
-    grep -m 3 "ERROR" "$log"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $test $seed ($log)"
-    grep -m 3 -E "ERROR|RESULT|%Error" "$log"
-  fi
-done < <(cat "$list" "$root/dv/tests/tests_extra.list")
+while read -r test seed _; do
+  verdict=$(head -n 1 "$build/$test.$seed.result" 2>/dev/null)
+  case "$verdict" in
+    PASS*) passed=$((passed + 1)) ;;
+    *"(known issue"*) waived=$((waived + 1)) ;;
+    *)
+      [ -z "$verdict" ] && echo "FAIL $test $seed (not run)"
+      failed=$((failed + 1))
+      ;;
+  esac
+done <"$selected"
 
 [ "$waived" -gt 0 ] && echo "$waived known issues failed, not counted"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -6,42 +6,41 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
 build=${BUILD_DIR:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-1800}
+jobs=${FORMAL_JOBS:-4}
 mkdir -p "$build"
 cd "$here"
 
-# Proofs: sby file, task, kind, what is proved
+# Proofs: sby file, task, kind, what is proved. The slowest come first so that
+# they start at once.
 proofs=(
-  "vpq pdr induction VPQ entries retire exactly once, a flush frees its own thread only"
-  "vpq cover cover VPQ commit after writeback, squash beside the other thread"
-  "flush thread0 induction a flush of thread 1 leaves thread 0 unchanged"
-  "flush thread1 induction a flush of thread 0 leaves thread 1 unchanged"
-  "flush cover cover the copies differ in the other thread"
-  "isolation induction induction predictions come from a line of the own context"
-  "isolation cover cover a predicted response on every port"
-  "arbiter pdr induction an urgent update is refused at most twice in a row"
-  "arbiter cover cover an urgent update refused twice"
-  "train lane induction an issued update is written or dropped within 3 cycles"
   "train order induction a queued update keeps its place and contents"
+  "isolation induction induction predictions come from a line of the own context"
+  "flush thread1 induction a flush of thread 0 leaves thread 1 unchanged"
+  "flush thread0 induction a flush of thread 1 leaves thread 0 unchanged"
+  "vpq pdr induction VPQ entries retire exactly once, a flush frees its own thread only"
   "train bound_pdr induction a committed update is finished within the queue bound"
   "train bound_bmc bounded a committed update is finished within the queue bound"
+  "train lane induction an issued update is written or dropped within 3 cycles"
+  "arbiter pdr induction an urgent update is refused at most twice in a row"
+  "vpq cover cover VPQ commit after writeback, squash beside the other thread"
+  "flush cover cover the copies differ in the other thread"
+  "isolation cover cover a predicted response on every port"
+  "arbiter cover cover an urgent update refused twice"
   "train cover_lane cover an update is written"
   "train cover_bound cover an update issues behind two urgent updates"
 )
 
-passed=0
-failed=0
-start=$SECONDS
-
-for proof in "${proofs[@]}"; do
-  read -r file task kind what <<<"$proof"
+# Run one proof and leave its result line in name.result
+run_proof() {
+  local file task kind what name began status depth engine result detail
+  read -r file task kind what <<<"$1"
   name="${file}_${task}"
-  echo "running $name: $what"
+  rm -rf "$build/$name" "$build/$name.result"
   began=$SECONDS
   timeout "$limit" sby -f -d "$build/$name" "$file.sby" "$task" >"$build/$name.log" 2>&1
   status=$(awk '{print $1}' "$build/$name/status" 2>/dev/null)
   depth=$(sed -n 's/^ *depth *//p' "$build/$name/config.sby" 2>/dev/null | head -1)
   engine=$(sed -n '/^\[engines\]/{n;p;}' "$build/$name/config.sby" 2>/dev/null)
-  elapsed=$((SECONDS - began))
 
   case "$status:$kind" in
     PASS:induction) result="PASS"; detail="proved by induction ($engine)" ;;
@@ -54,8 +53,37 @@ for proof in "${proofs[@]}"; do
     *) result="UNKNOWN"; detail="undecided (status '${status:-none}'), see $build/$name.log" ;;
   esac
 
-  printf '%-8s %-24s %s (%ss)\n' "$result" "$name" "$detail" "$elapsed"
-  if [ "$result" = "PASS" ]; then
+  printf '%-8s %-24s %s (%ss)\n' "$result" "$name" "$detail" "$((SECONDS - began))" |
+    tee "$build/$name.result"
+}
+
+start=$SECONDS
+echo "running ${#proofs[@]} proofs, $jobs at a time"
+
+# Start each proof as a slot frees up
+for proof in "${proofs[@]}"; do
+  read -r file task _ what <<<"$proof"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  echo "starting ${file}_${task}: $what"
+  run_proof "$proof" &
+done
+wait
+
+# Collect the results in list order; a proof without a result line failed
+passed=0
+failed=0
+echo "results:"
+for proof in "${proofs[@]}"; do
+  read -r file task _ <<<"$proof"
+  name="${file}_${task}"
+  if [ -s "$build/$name.result" ]; then
+    cat "$build/$name.result"
+  else
+    printf '%-8s %-24s %s\n' "UNKNOWN" "$name" "no result, see $build/$name.log"
+  fi
+  if grep -q '^PASS ' "$build/$name.result" 2>/dev/null; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))

@@ -43,10 +43,16 @@ PY
     unit_train) command=("$work/dv/unit/train/run.sh") ;;
     top:*) command=("$work/dv/run_tests.sh" "${test#top:}") ;;
   esac
-  BUILD_DIR=$work/build timeout 1800 "${command[@]}" >"$log" 2>&1
+  # Run a mutant's tests one at a time, because the mutants already run side by
+  # side, and stop at the first failure, which decides the row
+  BUILD_DIR=$work/build TEST_JOBS=1 STOP_AT_FAILURE=1 timeout 1800 "${command[@]}" >"$log" 2>&1
   local status=$?
   if grep -q "build failed" "$log"; then
     echo "$id NO-BUILD $file:$line"
+  elif grep -q "^0 passed, 0 failed" "$log"; then
+    echo "$id NO-TEST $file:$line"
+  elif [ $status -eq 124 ]; then
+    echo "$id TIMEOUT $file:$line"
   elif [ $status -ne 0 ]; then
     echo "$id KILLED $file:$line"
   elif grep -q "^$id	" "$root/dv/mutants/waivers.tsv"; then
@@ -59,12 +65,18 @@ PY
 export -f run_one
 export root build
 
+# Queue the top-level mutants ahead of the unit ones, because their builds
+# take longest and would otherwise finish last
 rows=$(mktemp)
-grep '^M' "$table" | while IFS=$'\t' read -r id kind file line test old new; do
-  for wanted in $selected; do
-    if [ "${test%%:*}" = "$wanted" ]; then
-      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
-    fi
+for pass in top unit; do
+  grep '^M' "$table" | while IFS=$'\t' read -r id kind file line test old new; do
+    [ "$pass" = top ] && [ "${test%%:*}" != top ] && continue
+    [ "$pass" = unit ] && [ "${test%%:*}" = top ] && continue
+    for wanted in $selected; do
+      if [ "${test%%:*}" = "$wanted" ]; then
+        printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+      fi
+    done
   done
 done >"$rows"
 

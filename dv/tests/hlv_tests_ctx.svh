@@ -948,6 +948,31 @@ task automatic test_walk_domain_reuse();
   ext_pairs.delete();
 endtask
 
+// Lookups of one bank in every cycle hold a walk operation off its ports until it is urgent
+task automatic test_walk_urgent_over_lookups();
+  longint inval_cycle;
+  int waited;
+  ext_monitor_start();
+  core.branch_percent = 0;
+  core.flush_percent = 0;
+  core.gap_percent = 0;
+  core.port_mask = 3'b001;
+  core.thread_percent = '{100, 0};
+  for (int i = 0; i < 8; i++)
+    core.add_load(0, 64'h0000_0000_0078_0000 + 64'(i * 16), PatternConstant,
+                  64'h0E00_0000_0000_0000 + 64'(i), 0, 0);
+  start_block(0);
+  wait_cycles(500);
+
+  // Every lookup needs the read port of the walk's sets of bank 0 in copy 0
+  ext_inval(40, inval_cycle);
+  ext_wait_walk_idle(4000, waited);
+  $display("[%0d] urgent walk: ended %0d cycles after INVAL, %0d lookups of thread 0", cycle,
+           cycle - inval_cycle, core.lookups_sent[0]);
+  test_check(cycle - inval_cycle <= 2308 + 8, "the walk did not end within its bound");
+  ext_pairs.delete();
+endtask
+
 // Every counter of both threads against the model, with CLEAR in the middle
 task automatic test_counters_vs_model();
   longint access;
@@ -1177,6 +1202,7 @@ task automatic run_ctx_test(string name, output bit found);
     "walk_invalidate_under_traffic": test_walk_invalidate_under_traffic();
     "walk_second_command": test_walk_second_command();
     "walk_domain_reuse": test_walk_domain_reuse();
+    "walk_urgent_over_lookups": test_walk_urgent_over_lookups();
     "counters_vs_model": test_counters_vs_model();
     "reset_alone_mid_traffic": test_reset_alone_mid_traffic();
     default: found = 0;

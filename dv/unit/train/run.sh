@@ -5,20 +5,36 @@ set -euo pipefail
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
 cd "$root"
 build="${BUILD_DIR:-$root/build/unit_train}"
+coverage="${COVERAGE_DIR:-}"
 mkdir -p "$build"
 
-# Build
-echo "train unit: building in $build"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+# Name the coverage file before anything can fail
+instrument=()
+cover_files=()
+run_args=()
+if [[ -n $coverage ]]; then
+  mkdir -p "$coverage"
+  rm -f "$coverage"/*.dat
+  echo "hlv_train_tb.dat" >"$coverage/expected.list"
+  # The coverage counters join the victim loop through hlv_alloc, which Verilator
+  # then reports as circular logic although the uninstrumented build is clean
+  instrument=(--coverage-line --coverage-user -Wno-UNOPTFLAT)
+  cover_files=(-f dv/cover/cover.f)
+  run_args=(+verilator+coverage+file+"$coverage/hlv_train_tb.dat")
+fi
+
+# Build at -O0, because the run is far shorter than the compile
+echo "train unit: building in $build${coverage:+ with coverage}"
+verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 -CFLAGS -O0 "${instrument[@]}" \
   -Mdir "$build" --top-module hlv_train_tb -o Vhlv_train_tb \
-  -Irtl -Idv/unit/train -f rtl/hlv.f \
+  -Irtl -Idv/unit/train -f rtl/hlv.f "${cover_files[@]}" \
   dv/unit/train/hlv_train_ref_pkg.sv dv/unit/train/hlv_train_tb.sv ||
   { echo "build failed"; exit 1; }
 
 # Run
 echo "train unit: running"
 set +e
-"$build/Vhlv_train_tb" +verilator+seed+1 +verilator+rand+reset+2 "$@" | tee "$build/run.log"
+"$build/Vhlv_train_tb" +verilator+seed+1 +verilator+rand+reset+2 "${run_args[@]}" "$@" | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 set -e
 

@@ -4,14 +4,26 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/unit_vpq}
+coverage=${COVERAGE_DIR:-}
 cd "$root"
 mkdir -p "$build"
 
-echo "building tb_hlv_vpq"
-verilator --binary --timing --assert -j 2 -CFLAGS -O0 -Irtl \
+# Name the coverage file before anything can fail
+instrument=()
+run_args=()
+if [ -n "$coverage" ]; then
+  mkdir -p "$coverage"
+  rm -f "$coverage"/*.dat
+  echo "tb_hlv_vpq.dat" >"$coverage/expected.list"
+  instrument=(--coverage-line)
+  run_args=(+verilator+coverage+file+"$coverage/tb_hlv_vpq.dat")
+fi
+
+echo "building tb_hlv_vpq${coverage:+ with coverage}"
+verilator --binary --timing --assert -j 2 -CFLAGS -O0 -Irtl "${instrument[@]}" \
   rtl/hlv_pkg.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv dv/unit/vpq/tb_hlv_vpq.sv \
   --top-module tb_hlv_vpq --Mdir "$build/obj" >"$build/build.log" 2>&1 ||
   { tail -20 "$build/build.log"; echo "build failed"; echo "0 passed, 1 failed"; exit 1; }
 
 echo "running tb_hlv_vpq"
-"$build/obj/Vtb_hlv_vpq"
+"$build/obj/Vtb_hlv_vpq" "${run_args[@]}"
