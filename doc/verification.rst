@@ -121,6 +121,33 @@ reported but not counted.
      - Each thread keeps its 32 entries in shared mode (R2)
    * - ``throughput_full_rate``
      - Three lookups, three writebacks and two commits per cycle
+   * - ``v1_update_before_inval``, ``walk_after_allocation``
+     - An update issued 0 to 3 cycles before an ``INVAL`` of its domain, and
+       walk operations beside allocations in their set (V1)
+   * - ``v2_alloc_same_set_same_cycle``, ``v2_alloc_same_set_consecutive``
+     - Both threads allocate in one set in one cycle and in consecutive
+       cycles, and get different ways (V2)
+   * - ``v3_partition_with_allocations_in_flight``
+     - The partition clear with allocations of both threads in flight (V3)
+   * - ``evict_during_lookup``
+     - A lookup of a line that the other thread evicts in the same cycle
+   * - ``urgent_walk_meets_urgent_update``
+     - An urgent walk operation and an urgent update of one copy and bank in
+       one cycle (W4)
+   * - ``train_queue_full_during_suppression``
+     - Queue-full drops while the oldest updates are dropped as suppressed
+   * - ``w1_shared_read_of_stopped_group``
+     - An update shares the reads of a group that is killed or refused a VPQ
+       entry (W1)
+   * - ``w2_follower_other_outcome``, ``w2_stale_then_follower``
+     - The follower rule with a different lookup outcome and after a stale
+       update that names a way (W2)
+   * - ``w3_inval_during_sweep``
+     - ``INVAL`` written during and just after the sweep (W3)
+   * - ``random_shared_contention``
+     - Both threads in 8 sets with changing caps, invalidations and a round
+       trip through partitioned mode, with evictions, held victims and
+       refusals in every run
 
 The VPQ testbench (``dv/unit/vpq``) checks admission, flushes with wrapping ROB
 ids, writeback and commit checks and mispredict ranking against its own model,
@@ -136,8 +163,8 @@ caps, walks, suppression and urgency. They also cover an ``INVAL`` written 0 to
 to 4 cycles after an allocation in their set or beside a following update,
 both threads choosing victims in one set in one cycle or in consecutive cycles
 (held victims, the favourite, and a refusal when the only candidate is held),
-and the partition clear with updates in flight. The bench never lets an
-update share a lookup's reads.
+and the partition clear with updates in flight, updates that share a
+lookup's reads and followers (``followers``, ``ride``).
 
 Coverage
 --------
@@ -196,14 +223,19 @@ Cover points
 The cover points of the test plan are ``cover property`` statements and
 covergroups in the modules of ``dv/cover``, which ``dv/cover/hlv_cover_bind.sv``
 binds into the RTL. A cover property counts once over all its instances, and
-a covergroup bin once over all its samples. There are 119 points, 32 cover
+a covergroup bin once over all its samples. There are 123 points, 36 cover
 properties and 87 covergroup bins. ``make coverage`` lists every point with
 its hits in ``build/coverage/cover_points.txt`` and fails when any point was
 never hit.
 
 ``hlv_cover_top`` reads only the ports of ``hlv_top`` and the nets between its
-units. The other modules read signals inside one unit, so they must follow
-that unit when it changes. They are marked with an asterisk below.
+units, and ``hlv_cover_alloc`` reads the ports of ``hlv_alloc`` and its NRU
+bits. The other modules read signals inside one unit (``hlv_lookup_arb``,
+``hlv_lookup``, ``hlv_train_lane``, ``hlv_train_queue`` and ``hlv_ctx``), so
+they must follow that unit when it changes. Points that read inside a unit are
+marked with an asterisk below. ``hlv_cover_alloc`` keeps its own record of the
+victims chosen in the last two cycles, taken from the victim ports, so that it
+does not depend on how ``hlv_alloc`` holds them.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -247,13 +279,15 @@ that unit when it changes. They are marked with an asterisk below.
      - A flush in the same cycle as the writeback of a load it squashes
      - Corner case
    * - ``c_stale_line_of_other_thread``\*
-     - A stale update whose named way now holds a line of the other thread
+     - A stale update whose named way the line flops now give to the other
+       thread
      - Corner case
    * - ``c_domain_reuse_during_walk``
      - A lookup of a domain whose invalidation walk still runs
      - Corner case
    * - ``c_line_forwarded_own_lane``\*
-     - An update takes its line from an older update in flight (F1)
+     - An update takes its line from an older update of its own lane in
+       flight (F1)
      - Design review
    * - ``c_counter_row_forwarded``\*
      - A counter row is forwarded from a write one or two cycles older (F2)
@@ -275,9 +309,9 @@ that unit when it changes. They are marked with an asterisk below.
    * - ``c_burst_into_filling_queue``\*
      - Two updates arrive while the queue holds 12 or more (F7)
      - Design review
-   * - ``c_line_forwarded_other_lane``\*
-     - An update takes its line from a write of the other thread in flight
-       (F8)
+   * - ``c_flags_forwarded_other_lane``\*
+     - An update reads the line flops of a set in which an allocation of the
+       other thread, decided one cycle earlier, takes a way it reads (F8)
      - Design review
    * - ``c_stale_writeback_after_reset``
      - A consumed writeback finds no entry after a reset in mid-traffic (F9)
@@ -301,9 +335,32 @@ that unit when it changes. They are marked with an asterisk below.
    * - ``c_same_bank_both_threads_shared``
      - Both threads look up one bank in one cycle in shared mode (R4)
      - Design review
-   * - ``c_sharing_deferred_by_partition_walk``\*
-     - A return to shared mode waits for the partition walk (R5)
+   * - ``c_sharing_deferred_by_partition_clear``\*
+     - A return to shared mode is held pending until the partition clear
+       (R5)
      - Design review
+   * - ``c_victim_held_from_other_lane``
+     - A thread asks for a victim in a set where the other thread holds a
+       victim that it could otherwise take (V2)
+     - Line copies
+   * - ``c_two_victims_one_set``
+     - Both threads take a victim in one set in one cycle (V2)
+     - Line copies
+   * - ``c_partition_clear_with_allocation``
+     - The partition clear lands while a chosen victim has not been written
+       (V3)
+     - Line copies
+   * - ``c_update_suppressed_at_write``\*
+     - An update is dropped at its write stage because its domain is in the
+       active or pending mask (V1)
+     - Line copies
+
+Each copy of the line arrays is written only by its own thread's lane, so
+two cases of the earlier design no longer exist and have no point. Lanes no
+longer share a write slot of the arrays, and no line word is forwarded from
+one thread's lane to the other's. The point of F8 therefore covers the flop
+change that the other thread's allocation forwards, which is how that case
+now reaches an update.
 
 M2 (the size of the block for one layout run) is not a simulation case and
 has no cover point. Every other point is hit by the tests of ``make test``.
@@ -504,7 +561,10 @@ bugs on lines drawn with ``shuf`` by ``dv/mutants/draw.sh``, half of them in
 control logic, each with a fault from a fixed list of operators. A row counts
 as caught when its copy builds and its test fails, an assertion stop
 included. Rows whose line has gone are removed and later draws only add
-rows. ``dv/mutants/waivers.tsv`` gives the reason for each waived survivor.
+rows. The change to thread-private line copies removed the lines of eleven
+rows (two control, nine data), and eleven new rows (one control, ten data)
+were drawn in their place, so that the table keeps 15 rows of each kind.
+``dv/mutants/waivers.tsv`` gives the reason for each waived survivor.
 
 Not covered
 -----------

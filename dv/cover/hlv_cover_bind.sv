@@ -27,23 +27,27 @@ bind hlv_top hlv_cover_top #(
     .walk_busy           (walk_busy)
 );
 
-bind hlv_lookup hlv_cover_lookup #(
+bind hlv_lookup_arb hlv_cover_arb #(
     .Cfg(Cfg)
 ) u_cover (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .candidate      (candidate_c0),
-    .leader_alone   (leader_alone_c0),
-    .leader_grant   (leader_grant_c0),
-    .group_grant    (group_grant_c0),
-    .need           (need_c0),
-    .overlap        (overlap),
-    .walk_read_taken(walk_read_taken),
-    .granted_c1     ({ctrl_c1_q[2].granted, ctrl_c1_q[1].granted, ctrl_c1_q[0].granted}),
-    .row_c1         ({data_c1_q[2].row, data_c1_q[1].row, data_c1_q[0].row}),
-    .match_c1       (match_c1),
-    .write_c0_c1    (meta_fwd_c1_q),
-    .half_write_c1  (half_write_c1)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lookup_valid(lookup_valid_i),
+    .lookup_grant(lookup_grant_o),
+    .leader_trial(leader_trial),
+    .leader_grant(leader_grant),
+    .lookup_need (lookup_need),
+    .overlap     (overlap),
+    .walk_taken  (walk_taken)
+);
+
+bind hlv_lookup hlv_cover_lookup u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .granted_c1({ctrl_c1_q[2].granted, ctrl_c1_q[1].granted, ctrl_c1_q[0].granted}),
+    .match_c1  (match_c1),
+    .fwd_c0_c1 (fwd_c0_c1),
+    .fwd_c1    (fwd_c1)
 );
 
 bind hlv_train_lane hlv_cover_lane #(
@@ -57,13 +61,15 @@ bind hlv_train_lane hlv_cover_lane #(
     .s1_valid      (s1_valid_q),
     .s1_follow     (s1_follow_q),
     .s1_set        (s1_op_q.entry.set),
+    .s1_read       (s1_read),
     .s1_allowed    (s1_allowed),
     .s1_named_way  (s1_op_q.entry.way),
-    .s1_id         (s1_id),
+    .s1_flags      (s1_flags),
     .stale_o       (stale_o),
+    .cancel_o      (cancel_o),
     .pending_i     (pending_i),
-    .landing_meta_i(landing_meta_i),
-    .landed_meta_i (landed_meta_i),
+    .landing_meta_o(landing_meta_o),
+    .landed_meta_o (landed_meta_o),
     .count_en      (s3_count_en_q),
     .count_up      (s3_count_up_q),
     .count_row     (s3_count_row_q),
@@ -77,14 +83,19 @@ bind hlv_train_lane hlv_cover_lane #(
 bind hlv_alloc hlv_cover_alloc #(
     .Cfg(Cfg)
 ) u_cover (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .nru_touch_i(nru_touch_i),
-    .nru_q      (nru_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .victim_req_i     (victim_req_i),
+    .victim_rsp_o     (victim_rsp_o),
+    .line_change_i    (line_change_i),
+    .partition_clear_i(partition_clear_i),
+    .nru_touch_i      (nru_touch_i),
+    .nru_q            (nru_q)
 );
 
 bind hlv_train_queue hlv_cover_queue #(
-    .Cfg(Cfg)
+    .Cfg   (Cfg),
+    .Thread(Thread)
 ) u_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -93,8 +104,8 @@ bind hlv_train_queue hlv_cover_queue #(
 );
 
 bind hlv_ctx hlv_cover_ctx u_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .sharing_pending (sharing_pending),
-    .partition_active(partition_active)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sharing_pending(sharing_pending),
+    .clear_delay    (clear_delay_q)
 );

@@ -15,13 +15,15 @@ module hlv_cover_lane
     input logic s1_valid,
     input logic s1_follow,
     input logic [MaxSetBits-1:0] s1_set,
+    input logic [NumWays-1:0] s1_read,
     input logic [NumWays-1:0] s1_allowed,
     input logic [1:0] s1_named_way,
-    input hlv_line_id_t [NumWays-1:0] s1_id,
+    input hlv_line_flags_t s1_flags,
     input logic stale_o,
+    input logic cancel_o,
     input hlv_train_pending_t [NumLanes-1:0] pending_i,
-    input hlv_train_meta_write_t [NumLanes-1:0] landing_meta_i,
-    input hlv_train_meta_write_t [NumLanes-1:0] landed_meta_i,
+    input hlv_train_meta_write_t landing_meta_o,
+    input hlv_train_meta_write_t landed_meta_o,
     input logic [NumSlots-1:0] count_en,
     input logic [NumSlots-1:0] count_up,
     input logic [NumSlots-1:0][CounterRowBits-1:0] count_row,
@@ -32,25 +34,30 @@ module hlv_cover_lane
     input hlv_counter_write_t [NumSlots-1:0] s5_counter
 );
 
-  // Find lines supplied by an older operation in flight, per lane
-  logic [NumLanes-1:0] forwarded;
+  // Find lines supplied by an older update of this lane in flight
+  logic forwarded_own;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      logic [NumWays-1:0] ways;
-      ways = '0;
-      if (landing_meta_i[lane].set == s1_set) begin
-        ways |= landing_meta_i[lane].en;
-      end
-      if (landed_meta_i[lane].set == s1_set) begin
-        ways |= landed_meta_i[lane].en;
-      end
-      if (pending_i[lane].valid && pending_i[lane].set == s1_set) begin
-        ways |= pending_i[lane].ways;
-      end
-      forwarded[lane] = s1_valid && !s1_follow && (|(ways & s1_allowed));
+    logic [NumWays-1:0] ways;
+    ways = '0;
+    if (landing_meta_o.set == s1_set) begin
+      ways |= landing_meta_o.en;
     end
+    if (landed_meta_o.set == s1_set) begin
+      ways |= landed_meta_o.en;
+    end
+    if (pending_i[Thread].valid && pending_i[Thread].set == s1_set) begin
+      ways |= pending_i[Thread].ways;
+    end
+    forwarded_own = s1_valid && !s1_follow && (|(ways & s1_allowed));
   end
+
+  // Find line flops that an allocation of the other lane in S2 changes
+  logic flags_forwarded_other;
+
+  assign flags_forwarded_other = s1_valid && pending_i[1-Thread].valid &&
+      pending_i[1-Thread].allocate && pending_i[1-Thread].set == s1_set &&
+      (|(pending_i[1-Thread].ways & s1_read));
 
   // Take the counters before their step, clamped as training reads them
   logic [NumSlots-1:0][CounterBits-1:0] counter;
@@ -80,8 +87,8 @@ module hlv_cover_lane
   // An update of a hit whose named way now holds a line of the other thread
   logic stale_other_thread;
 
-  assign stale_other_thread = stale_o && s1_id[s1_named_way].valid &&
-      s1_id[s1_named_way].owner != 1'(Thread);
+  assign stale_other_thread = stale_o && s1_flags.valid[s1_named_way] &&
+      s1_flags.owner[s1_named_way] != 1'(Thread);
 
   // Issue of an update that rides a lookup or follows its predecessor
   c_update_follows_predecessor :
@@ -89,11 +96,11 @@ module hlv_cover_lane
   c_update_rides_lookup_lane :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue_i && ride_i);
 
-  // Line forwarding from its own lane and from the other thread's lane
+  // Line forwarding from its own lane, flop forwarding from the other lane
   c_line_forwarded_own_lane :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) forwarded[Thread]);
-  c_line_forwarded_other_lane :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) forwarded[1-Thread]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forwarded_own);
+  c_flags_forwarded_other_lane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flags_forwarded_other);
 
   // Counter limits in both profiles
   c_counter_floor_four_bit :
@@ -114,5 +121,9 @@ module hlv_cover_lane
   // Stale update to a line that the other thread reallocated
   c_stale_line_of_other_thread :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stale_other_thread);
+
+  // Update dropped at its write stage because its domain is under invalidation
+  c_update_suppressed_at_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cancel_o);
 
 endmodule

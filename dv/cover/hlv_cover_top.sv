@@ -155,7 +155,7 @@ module hlv_cover_top
         if (train_event[thread].refusal) begin
           train_cg.sample(1'(thread), TrainRefusal);
         end
-        if (train_event[thread].suppressed) begin
+        if (train_event[thread].suppressed != '0) begin
           train_cg.sample(1'(thread), TrainSuppressed);
         end
         if (train_event[thread].queue_full != '0) begin

@@ -37,8 +37,10 @@ backpressure. The block runs on one clock at 400 MHz on ASAP7.
 - Three lookups, three writebacks and two commits per cycle. The response
   comes exactly three cycles after the request, and a mispredict report one
   cycle after the writeback.
-- Per-thread read copies of the meta and value arrays, so neither thread can
-  take a read port from the other.
+- Thread-private copies of the meta and value arrays. Each copy is read by
+  its own thread and the walk and written only by its own thread's
+  training, and the valid and owner bits of every line are flops, so the two
+  threads share no array port in either sharing mode.
 - A 64-entry VPQ split 32 and 32, writeback and commit checks by ROB id, and
   per-thread flushes that also kill lookups in flight.
 - Training through two 16-entry queues and a five-stage read-modify-write
@@ -56,7 +58,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, the checks that CI runs through `.ci/run` (about 40 minutes on 8 cores) |
+| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
@@ -64,6 +66,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
 | `make formal` | SymbiYosys proofs of the required properties at the formal configuration |
+| `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
 | `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
 
 `make ci` is the test command of the repository, and `.ci/run` calls it. The
@@ -87,15 +90,14 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +242 ps | `make synth` |
 | Standard cells and macros, full size | | 356,275 instances, 224 macros, 94,014 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
-| Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 1.87 | `make targets` |
-| Committed loads dropped from training, partitioned, six trace pairs | below 1% | 0.00% on all | `make targets` |
-| Committed loads dropped, shared, saturated commits | below 1% | 3.1% to 9.0% | `make targets` |
-| Committed loads dropped, both modes, paced commits | below 1% | 0.00% on all | `make targets` |
-| Thread 0 coverage and accuracy beside the stream, partitioned | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
-| The same, shared with caps of 2, saturated commits | within 5 points | up to 8.43 and 28.87 | `make targets` |
-| The same, shared with caps of 2, paced commits | within 5 points | up to 0.10 and 1.23 | `make targets` |
+| Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
+| Committed loads dropped, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
+| Committed loads dropped, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
+| Thread 0 coverage and accuracy beside the stream, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
+| The same, shared with caps of 2, saturated and paced | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
 | Top-level, unit and formal checks | all pass | all pass | `make ci` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M21) | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M21) | `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
+| `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
