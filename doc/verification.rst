@@ -197,25 +197,29 @@ coverage are not collected.
      - Make target
    * - Lines
      - 90%
-     - 99.9% (1,339 of 1,341)
+     - 99.6% (1,492 of 1,498)
      - ``make coverage``
    * - Branches
      - 90%
-     - 99.3% (293 of 295)
+     - 98.1% (318 of 324)
      - ``make coverage``
 
 Every exclusion is an entry of ``dv/coverage/lcovrc`` with its reason, and
 lcov applies them. There is one: the ``ifndef SYNTHESIS`` blocks, which hold
 the assertions, the shadow state that they check and the random start of the
-RAM model, none of which is in the netlist. It removes 157 lines and 48
+RAM model, none of which is in the netlist. It removes 184 lines and 54
 branches. The macro side of ``hlv_ram_1r1w`` (``ifdef HLV_MACROS``) is not
 compiled in simulation and is not measured. The script also fails when a
 figure is below its target or missing from the lcov summary.
 
-Two lines and two branches stay uncovered. They are the early returns of
-``hlv_train_halves`` in ``hlv_train_pkg``, which the partitioned and shared
-tests execute. Verilator 5.052 places the counter of an ``if`` arm that ends
-in ``return`` after the return, so it never counts.
+Six lines and six branches stay uncovered. They are the early returns of
+``hlv_train_halves``, ``hlv_meta_forward`` and ``hlv_values_forward`` in
+``hlv_train_pkg`` and of ``pick_way`` in ``hlv_alloc``. Verilator 5.052
+places the counter of an ``if`` arm that ends in ``return`` after the return,
+so it never counts. The tests do take these arms: training in both sharing
+modes runs every return of ``hlv_train_halves``, own-lane forwarding
+(``c_line_forwarded_own_lane``) needs the forwarding returns, and the first
+allocation into an empty set takes the first return of ``pick_way``.
 
 Cover points
 ~~~~~~~~~~~~
