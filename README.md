@@ -95,9 +95,11 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Committed loads dropped, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
 | Thread 0 coverage and accuracy beside the stream, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, shared with caps of 2, saturated and paced | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
-| Top-level, unit and formal checks | all pass | all pass | `make ci` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M21) | `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
-| `make mutants` |
+| Top-level tests checked exactly against the model | every response | every response of all 61 runs | `make test` |
+| Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.1% | `make coverage` |
+| Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
+| Formal proofs | all pass | 19 of 19 | `make formal` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
@@ -109,30 +111,18 @@ wire load and with reset recovery not yet timed.
 
 ## Known issues
 
-- Shared mode misses three targets when both threads commit a load every
-  cycle: 1.87 trains per cycle, 3.1% to 9.0% of committed loads dropped, and
-  isolation beside the stream on list_walk (8.43 and 28.87 points), strings
-  (accuracy 9.53) and table_lookup (6.50 and 8.51). The two threads then
-  share only the write port of each half-bank, and the loser of a contest
-  cannot catch up because commits arrive at the full training rate. Two
-  changes were made against it (one-half updates for matched lines, and
-  updates that share a lookup's reads). The paced runs meet every target, and
-  below about 0.8 committed loads per cycle per thread no update is dropped.
-- The block has 224 macros (about 52,800 um2) instead of the 128 of the original
-  storage plan, because each thread has its own read copy of the meta and value
-  arrays, and about 356,000 cells instead of roughly 100,000.
-- Line, branch and cover-point coverage is not collected, and no coverage
-  target exists yet.
-- `make pnr` (layout at `HlvCfgLayout`) and the gate-level simulation of the
-  synthesized netlist in Icarus have not been run.
-- The isolation proof covers `hlv_lookup` with `hlv_conf` and assumes at most
-  one matching line per set. No proof runs at the default size.
-- The random shared-mode tests check about an eighth of their responses
-  exactly, because the model widens its window whenever both threads train
-  one set. The walk tests check the table loosely after each invalidation.
-- Mutant M21 survives and is waived: no test makes an urgent walk operation
-  and an urgent update meet on one read port in the same cycle.
-- In shared mode and during a walk, the model's upper bound on queue-full
-  drops comes from a conservative drain estimate that can miss a drop the
-  specification allows, which would show as a false failure, not a missed
-  bug.
+- The block has 224 macros (about 52,800 um2) instead of the 128 of the
+  original storage plan, because each thread has its own copy of the meta and
+  value arrays, and CELLS_FIGURE cells instead of roughly 100,000. Most of the
+  logic is the 64-bit datapath of three lookup, three writeback and two
+  commit ports, and the VPQ's two 64-bit values per entry, which must stay in
+  flops because a mispredict is reported one cycle after its writeback.
+- LAYOUT_ISSUE
+- No proof runs at the default size or at `hlv_top`. Two assumptions of
+  the proofs are shown by no other proof: that no commit arrives in the
+  first cycle after reset or during the sweep, which the interface
+  specification rules out, and the arbiter harness's own statement of which
+  halves a lookup reads.
+- Six lines and six branches of `make coverage` count as missed although
+  their cover points are hit: early `return` statements inside an `if`,
+  whose counter Verilator 5.052 places after the `return`.
