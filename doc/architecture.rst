@@ -32,7 +32,7 @@ and smaller configurations leave the upper bits zero.
    * - ``hlv_conf``
      - Counter reads of the lookup ports (copies 0 to 2), forwarding of the
        counter write in the read cycle, profile clamp, four-way maximum with
-       young-first ties, threshold and value select
+       young-first ties, threshold and the winning slot
    * - ``hlv_vpq``
      - 64 entries split 32 per thread, three allocations, three result
        writes, three writeback views and updates, two commits, two flushes
@@ -120,7 +120,10 @@ the same way in the same cycle, because a lane writes only lines whose
 domain is not being invalidated. The partition clear is applied after the
 lane and walk changes of its cycle. Occupancy counts are derived from the
 transitions of the valid and owner flops, so they are exact at every cycle
-boundary whatever the order of the requests.
+boundary whatever the order of the requests. An allocation takes the valid
+and owner bits that it replaces from its held victim, corrected for a
+partition clear in the cycle before its write, so that the write stage needs
+no second read of the flops.
 
 Each reader sees the flops as they are at the start of its cycle, with the
 changes of that cycle forwarded where this document says so. A victim choice
@@ -149,8 +152,9 @@ Lookup pipeline
        Line flops of the set with the changes of C1. Match, hit way,
        ``conf_req_o``, value read of the hit row on the port granted in C0
    * - C2
-     - Values of the hit row, replaced by the own lane's C1 write of that
-       row if there was one, ``conf_values_o``, prediction from ``hlv_conf``,
+     - Prediction and winning slot from ``hlv_conf``, the value of that slot
+       from the hit row, replaced by the own lane's C1 write of that row if
+       there was one,
        ``vpq_result_o`` and the response register
    * - C3
      - Response and lookup event

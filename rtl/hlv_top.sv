@@ -417,6 +417,52 @@ module hlv_top
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         occupancy[thread] == shadow_count[thread]);
   end
+
+  // Shadow the domain and tag of every line in each copy from the table writes
+  typedef struct packed {
+    logic [DomainBits-1:0] domain;
+    logic [TagBits-1:0] tag;
+  } shadow_key_t;
+
+  shadow_key_t [NumReadCopies-1:0][NumSets-1:0][NumWays-1:0] shadow_key_q;
+  logic [NumSets-1:0] shadow_duplicate;
+
+  always_ff @(posedge clk_i) begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          if (table_write[copy][half_bank].meta_en[way]) begin
+            shadow_key_q[copy][{RowBits'(table_write[copy][half_bank].row), Cfg.BankBits'(half_bank / 2)}][
+                (half_bank%2)*WaysPerHalf+way] <= '{
+                domain: table_write[copy][half_bank].meta[way].domain,
+                tag: table_write[copy][half_bank].meta[way].tag
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // Find two valid lines of one owner with one domain and tag in a set
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      shadow_duplicate[set] = 1'b0;
+      for (int first = 0; first < NumWays; first++) begin
+        for (int second = first + 1; second < NumWays; second++) begin
+          if (shadow_valid_q[set][first] && shadow_valid_q[set][second] &&
+              (shadow_owner_q[set][first] == shadow_owner_q[set][second]) &&
+              (shadow_key_q[shadow_owner_q[set][first]][set][first] ==
+               shadow_key_q[shadow_owner_q[set][second]][set][second])) begin
+            shadow_duplicate[set] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A thread holds at most one valid line of one domain and tag in a set
+  a_one_line_per_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_duplicate == '0);
 `endif
 
 endmodule
