@@ -8,7 +8,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: ci lint test elab formal synth workloads targets mutants clean
+.PHONY: ci lint test elab formal synth pnr gls workloads targets mutants clean
 
 ci: lint test elab formal mutants
 
@@ -45,6 +45,22 @@ synth:
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk synth
 	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) openroad -no_init -exit \
 	  $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
+
+# Lay out each unit at the layout configuration, then check every unit
+PNR_UNITS ?= hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue hlv_train_walk \
+  hlv_train_lane hlv_lookup hlv_table
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: laying out $$unit"; \
+	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  (cd $(BUILD)/pnr/$$unit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit > flow.log 2>&1) || \
+	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
+	done
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+
+gls:
+	BUILD_DIR=$(BUILD)/gls FLOW_HOME=$(FLOW_HOME) dv/gls/run.sh
 
 workloads:
 	dv/workloads/gen_traces.sh

@@ -11,6 +11,13 @@ export VERILOG_FILES = $(addprefix $(HLV_ROOT)/,$(shell cat $(HLV_ROOT)/rtl/hlv.
 export VERILOG_DEFINES = -D SYNTHESIS -D HLV_MACROS
 export SDC_FILE = $(HLV_ROOT)/syn/constraint.sdc
 
+# Lay out every unit at the layout configuration
+# hlv_top keeps its default configuration for the full-size synthesis, and a
+# unit without a Cfg parameter ignores the override.
+ifneq ($(DESIGN_NAME),hlv_top)
+export VERILOG_TOP_PARAMS = Cfg hlv_pkg::HlvCfgLayout
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
@@ -31,4 +38,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 40
+
+# Space the unit pins one track apart, because the unit interfaces are wide
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.55

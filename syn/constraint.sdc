@@ -1,13 +1,17 @@
 # Houilles-LVP timing constraints
 
-set clock_period 2500
+# The flow takes the synthesis delay target from clk_period
+set clk_period 2500
 set input_max 750
 set input_min 50
 set output_max 750
 set output_min 50
 
-create_clock -name core_clock -period $clock_period [get_ports clk_i]
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
+# Every data input, rst_ni included
+# rst_ni keeps its input delays and no false path, so recovery and removal are
+# timed after placement, once the reset net is buffered.
 set data_inputs [lsort [all_inputs -no_clocks]]
 set_input_delay -max $input_max -clock core_clock $data_inputs
 set_input_delay -min $input_min -clock core_clock $data_inputs

@@ -10,7 +10,8 @@ foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
 read_db results/asap7/$design/base/1_synth.odb
 read_sdc $::env(HLV_ROOT)/syn/constraint.sdc
 
-# Reset recovery is timed after placement, once the reset net is buffered
+# Reset recovery and removal are left to the layout check, because the
+# unbuffered reset net has no meaningful delay before placement
 set_false_path -from [get_ports rst_ni]
 
 puts "synth: instances [llength [get_cells -hierarchical *]]"

@@ -1,0 +1,134 @@
+# Routed sign-off figures of one unit
+
+set results $::env(PNR_RESULTS)
+set path_report $::env(PNR_PATH_REPORT)
+set clock_period 2500
+set failures 0
+
+proc figure {name value} {
+  puts [format "pnr: %-34s %s" $name $value]
+}
+
+proc check_failed {text} {
+  global failures
+  incr failures
+  puts "pnr: FAIL $text"
+}
+
+# Check the inputs
+foreach file [list $results/6_final.odb $results/6_final.spef $::env(PNR_SDC)] {
+  if {![file readable $file]} {
+    puts "pnr: FAIL missing $file"
+    exit 1
+  }
+}
+
+# Load both corners, the routed database and its parasitics
+set sta_recovery_removal_checks_enabled 1
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $results/6_final.odb
+read_sdc $::env(PNR_SDC)
+foreach corner {WC BC} {
+  read_spef -corner $corner $results/6_final.spef
+}
+set_propagated_clock [all_clocks]
+
+# Count cells and area without fill and tap cells
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {$type eq "CORE_SPACER" || $type eq "CORE_WELLTAP"} {
+    continue
+  }
+  if {[string match BLOCK* $type]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+figure "standard cells" $cells
+figure "macros" $macros
+figure "cell and macro area (um2)" [format %.1f $area]
+
+# Check routing
+set routed [design_is_routed -verbose]
+figure "every net routed" [expr {$routed ? "yes" : "no"}]
+if {!$routed} {
+  check_failed "unrouted nets"
+}
+
+# Check the clock
+set clocks [get_clocks -quiet core_clock]
+if {[llength $clocks] != 1} {
+  check_failed "clock core_clock not found"
+} else {
+  set period [get_property $clocks period]
+  figure "core_clock period (ps)" $period
+  if {abs($period - $clock_period) > 0.01} {
+    check_failed "core_clock period is not $clock_period ps"
+  }
+}
+
+# Check the worst and total negative slack of every corner
+# An empty corner reports an infinite slack, which counts as missing.
+set labels {max setup min hold}
+foreach corner {WC BC} {
+  foreach {min_max check} $labels {
+    set slack [worst_slack -corner $corner -$min_max]
+    if {![string is double -strict $slack] || abs($slack) > 1e6} {
+      figure "$corner $check worst slack (ps)" "none"
+      check_failed "no $check paths timed at $corner"
+      continue
+    }
+    set total [total_negative_slack -corner $corner -$min_max]
+    figure "$corner $check WNS / TNS (ps)" [format "%.1f / %.1f" $slack $total]
+    if {$slack < 0} {
+      check_failed "negative $check slack at $corner"
+    }
+  }
+}
+
+# Check that the reset is timed
+foreach corner {WC BC} {
+  foreach {min_max check} {max recovery min removal} {
+    set ends [find_timing_paths -from [get_ports rst_ni] -path_delay $min_max \
+                -corner $corner -group_path_count 1]
+    if {[llength $ends] == 0} {
+      figure "$corner rst_ni $check slack (ps)" "none"
+      check_failed "rst_ni has no $check path at $corner"
+      continue
+    }
+    set slack [sta::time_sta_ui [[lindex $ends 0] slack]]
+    figure "$corner rst_ni $check slack (ps)" [format %.1f $slack]
+  }
+}
+
+# Keep the worst paths of every corner
+set report [open $path_report w]
+close $report
+foreach corner {WC BC} {
+  foreach {min_max check} $labels {
+    report_checks -path_delay $min_max -corner $corner -group_path_count 10 \
+      -format end >> $path_report
+    report_checks -path_delay $min_max -corner $corner -fields {fanout} >> $path_report
+  }
+}
+figure "worst paths" $path_report
+
+if {$failures == 0} {
+  puts "pnr: routing and timing PASS"
+} else {
+  puts "pnr: routing and timing FAIL ($failures checks)"
+  exit 1
+}

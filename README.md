@@ -61,6 +61,8 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
 | `make synth` | ASAP7 synthesis of the full-size block at 400 MHz and its timing |
+| `make pnr` | Layout of each unit at `HlvCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
+| `make gls` | The directed test on the RTL, then the X check and the directed test on the synthesized netlist of `hlv_top_layout` in Icarus Verilog |
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
 | `make formal` | SymbiYosys proofs of the required properties at the formal configuration |
