@@ -10,7 +10,7 @@ FLOW_HOME ?= /opt/orfs/flow
 
 CHECKS := lint test elab formal mutants coverage
 
-.PHONY: ci $(CHECKS) synth workloads targets clean
+.PHONY: ci $(CHECKS) synth pnr gls workloads targets clean
 
 # Run the checks side by side with make -k -j -O ci, as .ci/run does
 ci: $(CHECKS)
@@ -53,6 +53,22 @@ synth:
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk synth
 	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) openroad -no_init -exit \
 	  $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
+
+# Lay out each unit at the layout configuration, then check every unit
+PNR_UNITS ?= hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue hlv_train_walk \
+  hlv_train_lane hlv_lookup hlv_table
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: laying out $$unit"; \
+	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  (cd $(BUILD)/pnr/$$unit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit > flow.log 2>&1) || \
+	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
+	done
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+
+gls:
+	BUILD_DIR=$(BUILD)/gls FLOW_HOME=$(FLOW_HOME) dv/gls/run.sh
 
 workloads:
 	dv/workloads/gen_traces.sh
