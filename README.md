@@ -89,8 +89,8 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +242 ps | `make synth` |
-| Standard cells and macros, full size | | 356,275 instances, 224 macros, 94,014 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | -2,662 ps (missed) | `make synth` |
+| Standard cells and macros, full size | | 303,552 cells, 224 macros, 88,892 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Committed loads dropped, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
@@ -111,14 +111,35 @@ thread per cycle, which gives 0.39 to 0.91 loads per cycle. The synthesis
 figure comes from hierarchical synthesis with the stock flow, timed with no
 wire load and with reset recovery not yet timed.
 
+The largest units of the full-size synthesis (`make synth`) are:
+
+| Unit | Cells | Area (um2) |
+| --- | --- | --- |
+| `hlv_lookup` with `hlv_lookup_arb` | 81,498 | 7,778 |
+| `hlv_vpq` | 69,022 | 10,589 |
+| `hlv_alloc` (line flops, NRU bits, victim choice) | 52,475 | 5,739 |
+| `hlv_train_lane`, each of two | 21,383 | 2,298 |
+| `hlv_ctx_counters` | 11,772 | 1,693 |
+| `hlv_train_queue`, each of two | 8,446 | 1,341 |
+| `hlv_train_walk` | 8,294 | 774 |
+| `hlv_conf` | 6,712 | 747 |
+
 ## Known issues
 
 - The block has 224 macros (about 52,800 um2) instead of the 128 of the
   original storage plan, because each thread has its own copy of the meta and
-  value arrays, and CELLS_FIGURE cells instead of roughly 100,000. Most of the
+  value arrays, and 303,552 cells instead of roughly 100,000. Most of the
   logic is the 64-bit datapath of three lookup, three writeback and two
   commit ports, and the VPQ's two 64-bit values per entry, which must stay in
   flops because a mispredict is reported one cycle after its writeback.
+- `make synth` misses 400 MHz by 2,662 ps at the slow corner. The worst
+  path runs in the first training stage from a landing write's way bit (an
+  unbuffered net with a fanout of 69, which alone takes 2.7 ns before
+  placement) through the line flop forwarding, the tag match of one lane,
+  the victim choice of both threads in one set and the other lane's NRU
+  touch. The victim choice of the second thread and the NRU update wait for
+  the first thread's match, and they must be computed in parallel and
+  selected late.
 - LAYOUT_ISSUE
 - No proof runs at the default size or at `hlv_top`. Two assumptions of
   the proofs are shown by no other proof: that no commit arrives in the
