@@ -101,7 +101,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.1% | `make coverage` |
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
 | Formal proofs | all pass | 19 of 19 | `make formal` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | not yet run on this design | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
@@ -140,7 +140,15 @@ The largest units of the full-size synthesis (`make synth`) are:
   touch. The victim choice of the second thread and the NRU update wait for
   the first thread's match, and they must be computed in parallel and
   selected late.
-- LAYOUT_ISSUE
+- `make pnr` has not passed, so the block is not released. It lays out the
+  units one at a time at `HlvCfgLayout`, because the whole block has about
+  132,000 cells even at that configuration, past the flow's 40,000 for one
+  layout (the 64-bit datapath of every port does not shrink with the table).
+  Four units of the design before the line-copy change, `hlv_validate`,
+  `hlv_conf`, `hlv_ctx` and `hlv_vpq` (1,615 to 15,414 cells), were routed
+  with no DRC violation and no negative setup or hold slack at either
+  corner. `hlv_lookup`, `hlv_alloc`, `hlv_table` and the training units have
+  not been laid out.
 - No proof runs at the default size or at `hlv_top`. Two assumptions of
   the proofs are shown by no other proof: that no commit arrives in the
   first cycle after reset or during the sweep, which the interface
