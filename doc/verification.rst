@@ -390,7 +390,12 @@ requirements are:
      - ``a_predict_own_context`` in ``hlv_lookup``, ``a_isolation_owner``
        and ``a_isolation_other_thread`` in ``hlv_train_lane``
    * - A queued update is written or dropped within the bound
-     - ``a_update_bound`` in ``hlv_train_queue``
+     - ``a_update_bound`` in ``hlv_train_queue`` (issue within the bound),
+       ``a_issued_update_finished`` in ``hlv_train`` (written three cycles
+       after issue unless dropped)
+   * - A thread holds at most one line of one domain and tag in a set
+     - ``a_one_line_per_key`` in ``hlv_top``, against a shadow of every
+       line's domain and tag in each copy kept from the table writes
    * - Occupancy counts equal the valid lines of each owner
      - ``a_occupancy_exact`` in ``hlv_top``, against a shadow of every
        line's valid bit and owner kept from the table writes
