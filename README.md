@@ -101,6 +101,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.1% | `make coverage` |
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
 | Formal proofs | all pass | 19 of 19 | `make formal` |
+| Synthesized netlist of `hlv_top_layout` in Icarus from X: control outputs known after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | not yet run on this design | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
