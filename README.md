@@ -58,7 +58,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` |
+| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` (about 35 minutes on 8 cores shared with other work) |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
@@ -102,7 +102,7 @@ the packages gcc-riscv64-unknown-elf and qemu-user).
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
 | Formal proofs | all pass | 19 of 19 | `make formal` |
 | Synthesized netlist of `hlv_top_layout` in Icarus from X: control outputs known after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | not yet run on this design | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M37, equivalent) | `make mutants` |
 
 The trace runs drive both threads from the load traces, each thread paired
 with a different program. The saturated runs commit one load per thread
