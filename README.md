@@ -143,9 +143,10 @@ The largest units of the full-size synthesis (`make synth`) are:
   selected late.
 - `make pnr` has not passed, so the block is not released. It lays out the
   units one at a time at `HlvCfgLayout`, because the whole block has about
-  132,000 cells even at that configuration, past the flow's 40,000 for one
-  layout (the 64-bit datapath of every port does not shrink with the table).
-  Four units of the design before the line-copy change, `hlv_validate`,
+  132,000 cells even at that configuration, past the 40,000 cells of one
+  whole-block layout (the 64-bit datapath of every port does not shrink with
+  the table). Four units of the design before the VPQ cut and the line-copy
+  change, `hlv_validate`,
   `hlv_conf`, `hlv_ctx` and `hlv_vpq` (1,615 to 15,414 cells), were routed
   with no DRC violation and no negative setup or hold slack at either
   corner. `hlv_lookup`, `hlv_alloc`, `hlv_table` and the training units have
