@@ -58,7 +58,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` (about 35 minutes on 8 cores shared with other work) |
+| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` (24 minutes on 8 cores, with a layout run beside it) |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches and the top-level tests against the reference model |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
