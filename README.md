@@ -145,12 +145,12 @@ The largest units of the full-size synthesis (`make synth`) are:
   units one at a time at `HlvCfgLayout`, because the whole block has about
   132,000 cells even at that configuration, past the 40,000 cells of one
   whole-block layout (the 64-bit datapath of every port does not shrink with
-  the table). Four units of the design before the VPQ cut and the line-copy
-  change, `hlv_validate`,
-  `hlv_conf`, `hlv_ctx` and `hlv_vpq` (1,615 to 15,414 cells), were routed
-  with no DRC violation and no negative setup or hold slack at either
-  corner. `hlv_lookup`, `hlv_alloc`, `hlv_table` and the training units have
-  not been laid out.
+  the table). Six units of the design before the VPQ cut and the line-copy
+  change, `hlv_validate`, `hlv_conf`, `hlv_ctx`, `hlv_vpq`, `hlv_alloc` and
+  `hlv_train_queue` (1,320 to 15,414 cells), were routed with no DRC
+  violation and no negative setup or hold slack at either corner. None of
+  the revised units and neither `hlv_lookup`, `hlv_table` nor the training
+  lanes have been laid out.
 - No proof runs at the default size or at `hlv_top`. Two assumptions of
   the proofs are shown by no other proof: that no commit arrives in the
   first cycle after reset or during the sweep, which the interface
