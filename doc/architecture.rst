@@ -2,7 +2,7 @@ Houilles-LVP microarchitecture
 ==============================
 
 This guide is for designers who change the RTL. The behaviour at the ports
-is specified in the interface specification (``interface.rst``); this
+is specified in the Houilles-LVP interface specification; this
 document describes how the units produce it. The algorithm is the tagged SAg
 last-four-value predictor of Burtscher and Zorn, "Exploring Last n Value
 Prediction", section 2, with the insertion rule, sizes, isolation and modes
@@ -293,7 +293,7 @@ half. The last update issued under shared mode issues in cycle *a* and
 changes the flops in cycle *a* + 3, so the clear covers every line written
 under shared mode. ``hlv_alloc`` keeps, per thread, the number of its lines
 outside its own half, so the clear needs no array port and no count of the
-flops. A return to shared mode written in cycles *a* to *a* + 3 takes effect
+flops. A return to shared mode written in cycles *a* + 1 to *a* + 3 takes effect
 in cycle *a* + 4, after the clear.
 
 After reset, ``hlv_ctx`` drives ``init_meta_o`` and ``init_counter_o`` with

@@ -112,9 +112,10 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Training clamps its counter reads to the profile.
      - unit ``profile_switch``, ``mode_profile_switch``
    * - M2
-     - The full block is past the flow's cell limit for one layout.
+     - The full block is past the 40,000 cells of one layout.
      - Minor
-     - Layout runs at ``HlvCfgLayout``.
+     - Layout runs at ``HlvCfgLayout``, one unit at a time, because the
+       block is past that limit even there.
      - ``make synth`` at full size
    * - R1
      - The block was reset while the core ran. A mispredicted load wrote

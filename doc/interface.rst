@@ -19,10 +19,11 @@ The block has one clock, ``clk_i``, and one active-low asynchronous reset,
 ``rst_ni``. You must release ``rst_ni`` synchronously to ``clk_i``.
 
 ``ready_o`` is low while ``rst_ni`` is low and rises at the first rising edge of
-``clk_i`` at which ``rst_ni`` is high. A transfer on any port (lookup,
-writeback, commit, flush or APB) is taken only in a cycle in which
-``ready_o`` is high. Transfers presented while ``ready_o`` is low are ignored
-and produce no response, report or count.
+``clk_i`` at which ``rst_ni`` is high. A transfer on a core port (lookup,
+writeback, commit or flush) is taken only in a cycle in which ``ready_o`` is
+high. Core transfers presented while ``ready_o`` is low are ignored and
+produce no response, report or count. An APB transfer presented while
+``ready_o`` is low waits, as the Registers section describes.
 
 A reset does the following:
 

@@ -87,7 +87,7 @@ package hlv_pkg;
       CapReset: 2
   };
 
-  // Layout configuration, sized under the flow's whole-block cell limit
+  // Layout configuration, laid out unit by unit
   localparam hlv_cfg_t HlvCfgLayout = '{
       SetBits: 4,
       BankBits: 1,

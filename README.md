@@ -60,7 +60,7 @@ the design review and the tests that cover them in `doc/design_review.rst`.
 | --- | --- |
 | `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` (24 minutes on 8 cores, with a layout run beside it) |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
-| `make test` | Unit testbenches and the top-level tests against the reference model |
+| `make test` | Unit testbenches, the top-level tests against the reference model, and the trace runs of `make targets` |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
 | `make synth` | ASAP7 synthesis of the full-size block at 400 MHz and its timing |
 | `make pnr` | Layout of each unit at `HlvCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
@@ -77,8 +77,7 @@ slang, Yosys with `read_slang`, and OpenROAD-flow-scripts in `$FLOW_HOME` for
 `make synth`.
 
 Load traces come from the team's own RISC-V programs in `dv/tests/cases/`,
-built with gcc-riscv64-unknown-elf. Spike is not served by any package
-registry reachable here, so the commit log comes from Debian's qemu-user
+built with gcc-riscv64-unknown-elf. The commit log comes from Debian's qemu-user
 (`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which logs the registers
 before every instruction; `dv/workloads/commit_loads.py` takes each load's
 PC, value and distance from the previous load from that log. The traces are
