@@ -148,6 +148,16 @@ reported but not counted.
      - Both threads in 8 sets with changing caps, invalidations and a round
        trip through partitioned mode, with evictions, held victims and
        refusals in every run
+   * - ``nru_touch_then_allocations``, ``nru_touch_beside_allocation``,
+       ``nru_last_bit_then_allocation``
+     - Victim choices one and two cycles after an NRU touch, in the cycle of
+       a touch of the same way, and one cycle after a touch that clears the
+       other bits, with the victim ways worked out by hand
+   * - ``nru_pair_after_touches_shared``,
+       ``nru_pair_after_touches_partitioned``
+     - Both threads allocate in one set one cycle after both touched it,
+       with either thread as the favourite, in shared mode and within the
+       halves of partitioned mode, where the favourite passes as well
 
 The VPQ testbench (``dv/unit/vpq``) checks admission, flushes with wrapping ROB
 ids, writeback and commit checks and mispredict ranking against its own model,

@@ -305,6 +305,7 @@ module tb_top;
   `include "hlv_tests_lookup.svh"
   `include "hlv_tests_order.svh"
   `include "hlv_tests_reads.svh"
+  `include "hlv_tests_nru.svh"
 
   // Test selection
   initial begin
