@@ -8,7 +8,10 @@ coverage=${COVERAGE_DIR:-}
 cd "$root"
 mkdir -p "$build"
 
-suites=(dv/unit/vpq/run.sh dv/unit/train/run.sh dv/run_tests.sh)
+suites=(dv/unit/vpq/run.sh dv/unit/train/run.sh dv/run_tests.sh dv/trace/run.sh)
+
+# Suites built with coverage; the trace runs only measure the targets
+covered=(vpq train top)
 total_passed=0
 total_failed=0
 status=0
@@ -16,6 +19,8 @@ status=0
 suite_name() {
   if [ "$1" = dv/run_tests.sh ]; then
     echo top
+  elif [ "$1" = dv/trace/run.sh ]; then
+    echo trace
   else
     basename "$(dirname "$1")"
   fi
@@ -25,9 +30,7 @@ suite_name() {
 if [ -n "$coverage" ]; then
   rm -rf "$coverage"
   mkdir -p "$coverage"
-  for suite in "${suites[@]}"; do
-    suite_name "$suite"
-  done >"$coverage/suites.list"
+  printf '%s\n' "${covered[@]}" >"$coverage/suites.list"
 fi
 
 # Start every suite at once, each with its own log
