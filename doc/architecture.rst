@@ -114,8 +114,8 @@ Line flops
 ~~~~~~~~~~
 
 ``hlv_alloc`` applies the flop changes of one cycle at its end: the
-allocations and NRU touches of both thread lanes, the clears of the walk
-lane and the partition clear. A lane allocation wins over a walk clear of
+allocations of both thread lanes, the clears of the walk lane and the
+partition clear. A lane allocation wins over a walk clear of
 the same way in the same cycle, because a lane writes only lines whose
 domain is not being invalidated. The partition clear is applied after the
 lane and walk changes of its cycle. Occupancy counts are derived from the
@@ -123,7 +123,16 @@ transitions of the valid and owner flops, so they are exact at every cycle
 boundary whatever the order of the requests. An allocation takes the valid
 and owner bits that it replaces from its held victim, corrected for a
 partition clear in the cycle before its write, so that the write stage needs
-no second read of the flops.
+no second read of the flops. A thread lane drives the set and way of its
+allocation from flops of their own, loaded only by allocations, so that the
+flop forwarding does not wait on the high-fanout nets of the table write.
+
+The NRU touches of a cycle are registered and written into the NRU bits at
+the end of the next cycle, thread 0 first. The way of a touch is known only
+after the victim choice, late in S1, and this keeps the NRU update off that
+path. A victim choice applies the registered touches to the NRU bits of its
+set, so it sees every touch of the cycles before its own, as if the bits had
+been written at once.
 
 Each reader sees the flops as they are at the start of its cycle, with the
 changes of that cycle forwarded where this document says so. A victim choice
@@ -246,7 +255,10 @@ takes, in S2, the data of the value port that the group's leader read in C1,
 which is its own line, or its line comes from a forwarded write.
 
 Line data forwarding stays within a lane, because only lane *T* writes copy
-*T*. Flop forwarding crosses lanes: an operation in S1 takes the flop
+*T*. The lane forwards its S3 write from registers of its own (set, way and
+meta word, loaded only by a write), not from those that drive
+``table_write_o``, because the set and way of the table write reach the
+address pins of every macro of the copy. Flop forwarding crosses lanes: an operation in S1 takes the flop
 changes that the other lanes' operations in S2 will make, and the changes
 landing in its own cycle. A thread update in S2 whose domain is in the walk
 mask or the pending mask is dropped there as suppressed, and the decision it
@@ -263,7 +275,10 @@ other lane never picks a held way. When both lanes ask in one set in one
 cycle, the round-robin favourite picks first among its candidates and the
 other picks among its own candidates without that way. The favourite passes
 to the other thread after every such cycle, also when one of them is
-refused. With no candidate left, the allocation is refused.
+refused. With no candidate left, the allocation is refused. Each lane's
+choice without each of the four ways is computed beside its first choice,
+and the other lane's request and first choice only select among them, so
+the two choices are made side by side rather than one after the other.
 
 Input stage and queue
 ~~~~~~~~~~~~~~~~~~~~~

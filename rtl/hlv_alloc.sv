@@ -36,6 +36,7 @@ module hlv_alloc
 
   typedef logic [SetBits-1:0] set_t;
   typedef logic [NumSets-1:0] set_mask_t;
+  typedef logic [1:0] way_t;
 
   // Victim held while its operation is in S2 and S3, with the flops of its
   // way as they will be when the new line lands
@@ -83,11 +84,16 @@ module hlv_alloc
   logic            [NumThreads-1:0][      NumWays-1:0] allowed;
   logic            [NumThreads-1:0][      NumWays-1:0] held_ways;
   logic            [NumThreads-1:0][      NumWays-1:0] candidates;
-  logic            [NumThreads-1:0][      NumWays-1:0] first_pick;
+  way_t            [NumThreads-1:0]                    first_way_choice;
   logic            [NumThreads-1:0][      NumWays-1:0] victim_nru;
   logic            [NumThreads-1:0]                    first_refuse;
 
-  // NRU touches
+  // Choice of each lane when the other has taken a given way
+  way_t            [NumThreads-1:0][      NumWays-1:0] second_way_choice;
+  logic            [NumThreads-1:0][      NumWays-1:0] second_refuse;
+
+  // NRU touches, applied one cycle after they are asked
+  hlv_nru_touch_t  [NumThreads-1:0]                    touch_q;
   set_t            [NumThreads-1:0]                    touch_set;
   set_mask_t       [NumThreads-1:0]                    touch_hit;
   logic                                                same_set;
@@ -336,9 +342,18 @@ module hlv_alloc
       end
       candidates[thread] = allowed[thread] & ~held_ways[thread];
       first_refuse[thread] = candidates[thread] == '0;
-      victim_nru[thread] = nru_q[victim_req_i[thread].set[SetBits-1:0]];
-      first_pick[thread] = NumWays'(1) <<
+      first_way_choice[thread] =
           pick_way(candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]);
+
+      // Choose for every way that the other lane may take first
+      for (int taken = 0; taken < NumWays; taken++) begin
+        second_refuse[thread][taken] = (candidates[thread] & ~(NumWays'(1) << taken)) == '0;
+        second_way_choice[thread][taken] = pick_way(
+          candidates[thread] & ~(NumWays'(1) << taken),
+          victim_req_i[thread].way_valid,
+          victim_nru[thread]
+        );
+      end
     end
   end
 
@@ -346,21 +361,18 @@ module hlv_alloc
   assign contest = victim_req_i[0].valid && victim_req_i[1].valid &&
       (victim_req_i[0].set[SetBits-1:0] == victim_req_i[1].set[SetBits-1:0]);
 
+  // Select late with the other lane's request, so that the choices of the two
+  // lanes are made side by side
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       chooses_second[thread] = contest && (favourite_q != 1'(thread)) && !first_refuse[1-thread];
       if (chooses_second[thread]) begin
         victim_rsp_o[thread].refuse = victim_req_i[thread].valid &&
-            ((candidates[thread] & ~first_pick[1-thread]) == '0);
-        victim_rsp_o[thread].way = pick_way(
-          candidates[thread] & ~first_pick[1-thread],
-          victim_req_i[thread].way_valid,
-          victim_nru[thread]
-        );
+            second_refuse[thread][first_way_choice[1-thread]];
+        victim_rsp_o[thread].way = second_way_choice[thread][first_way_choice[1-thread]];
       end else begin
         victim_rsp_o[thread].refuse = victim_req_i[thread].valid && first_refuse[thread];
-        victim_rsp_o[thread].way =
-            pick_way(candidates[thread], victim_req_i[thread].way_valid, victim_nru[thread]);
+        victim_rsp_o[thread].way = first_way_choice[thread];
       end
     end
   end
@@ -391,17 +403,40 @@ module hlv_alloc
     end
   end
 
+  // Register the touches. The way of a touch comes from the victim choice
+  // late in the cycle, so the NRU bits take it one cycle later, and the victim
+  // choice applies the registered touches to the bits it reads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_q <= '0;
+    end else begin
+      touch_q <= nru_touch_i;
+    end
+  end
+
   // Apply the touches of both lanes, thread 0 first
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      touch_set[thread] = nru_touch_i[thread].set[SetBits-1:0];
+      touch_set[thread] = touch_q[thread].set[SetBits-1:0];
     end
-    same_set = nru_touch_i[0].valid && (touch_set[0] == touch_set[1]);
-    touched[0] = touch(nru_q[touch_set[0]], nru_touch_i[0].way, nru_touch_i[0].allowed);
-    touched[1] = touch(same_set ? touched[0] : nru_q[touch_set[1]], nru_touch_i[1].way,
-                       nru_touch_i[1].allowed);
+    same_set = touch_q[0].valid && (touch_set[0] == touch_set[1]);
+    touched[0] = touch(nru_q[touch_set[0]], touch_q[0].way, touch_q[0].allowed);
+    touched[1] =
+        touch(same_set ? touched[0] : nru_q[touch_set[1]], touch_q[1].way, touch_q[1].allowed);
     for (int thread = 0; thread < NumThreads; thread++) begin
-      touch_hit[thread] = nru_touch_i[thread].valid ? decode_set(touch_set[thread]) : '0;
+      touch_hit[thread] = touch_q[thread].valid ? decode_set(touch_set[thread]) : '0;
+    end
+
+    // Read the bits of the victim's set as they are after the registered touches
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (touch_q[1].valid && (touch_set[1] == victim_req_i[thread].set[SetBits-1:0])) begin
+        victim_nru[thread] = touched[1];
+      end else if (touch_q[0].valid &&
+                   (touch_set[0] == victim_req_i[thread].set[SetBits-1:0])) begin
+        victim_nru[thread] = touched[0];
+      end else begin
+        victim_nru[thread] = nru_q[victim_req_i[thread].set[SetBits-1:0]];
+      end
     end
     for (int set = 0; set < NumSets; set++) begin
       nru_d[set] = nru_q[set];

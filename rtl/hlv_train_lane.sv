@@ -111,7 +111,8 @@ module hlv_train_lane
   assign s1_allowed = s1_shared ? 4'b1111 : OwnWays;
 
   // A follower has no read and starts from the set as its predecessor saw it
-  hlv_meta_t [NumWays-1:0] s2_word_q;
+  hlv_meta_t             [NumWays-1:0] s2_word_q;
+  hlv_train_meta_write_t               s3_meta_forward;
 
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
@@ -128,7 +129,7 @@ module hlv_train_lane
       .set_i    (s1_op_q.entry.set),
       .array_i  (s1_array),
       .landed_i (landed_meta_o),
-      .landing_i(landing_meta_o),
+      .landing_i(s3_meta_forward),
       .pending_i(pending_o),
       .word_o   (s1_word),
       .id_o     (s1_id)
@@ -243,6 +244,10 @@ module hlv_train_lane
   logic                   [  NumSlots-1:0] s2_count_en;
   hlv_train_meta_write_t                   s3_meta_q;
   hlv_train_value_write_t                  s3_value_q;
+  logic                   [MaxSetBits-1:0] s3_forward_set_q;
+  logic                   [           1:0] s3_forward_way_q;
+  hlv_meta_t                               s3_forward_meta_q;
+  hlv_train_value_write_t                  s3_value_forward;
   hlv_train_value_write_t                  s4_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,12 +309,13 @@ module hlv_train_lane
   // Take the own writes landing in this cycle
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
-      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), s3_meta_q);
+      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), s3_meta_forward);
     end
-    s2_old_meta   = s2_word[s2_way_q];
+    s2_old_meta = s2_word[s2_way_q];
     s2_old_values = s2_follow_q ? s3_value_q.values : value_rd_data_i[{s2_bank, s2_way_q[1]}];
     s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s4_value_q);
-    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s3_value_q);
+    s2_old_values =
+        hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s3_value_forward);
   end
 
   hlv_train_update u_update (
@@ -387,8 +393,32 @@ module hlv_train_lane
     end
   end
 
-  assign landing_meta_o = s3_meta_q;
+  assign landing_meta_o  = s3_meta_q;
   assign landing_value_o = s3_value_q;
+
+  // Keep a copy of the write for the forwarding within the lane, loaded only by
+  // a write. The set and way of the table write drive the address of every
+  // macro of the copy, and the forwarding compares must not wait on those nets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_forward_set_q  <= '0;
+      s3_forward_way_q  <= '0;
+      s3_forward_meta_q <= '0;
+    end else if (s2_write) begin
+      s3_forward_set_q  <= s2_set_q;
+      s3_forward_way_q  <= s2_way_q;
+      s3_forward_meta_q <= s2_new_meta;
+    end
+  end
+
+  always_comb begin
+    s3_meta_forward = s3_meta_q;
+    s3_meta_forward.set = s3_forward_set_q;
+    s3_meta_forward.meta = {NumWays{s3_forward_meta_q}};
+    s3_value_forward = s3_value_q;
+    s3_value_forward.set = s3_forward_set_q;
+    s3_value_forward.way = s3_forward_way_q;
+  end
   assign allocation_o = s3_allocate_q;
   assign written_o = s3_written_q;
 
@@ -418,8 +448,8 @@ module hlv_train_lane
       s4_counter_q <= '0;
       s5_counter_q <= '0;
     end else begin
-      s4_meta_q <= s3_meta_q;
-      s4_value_q <= s3_value_q;
+      s4_meta_q <= s3_meta_forward;
+      s4_value_q <= s3_value_forward;
       s4_counter_q <= s3_counter;
       s5_counter_q <= s4_counter_q;
     end
@@ -428,12 +458,27 @@ module hlv_train_lane
   assign landed_meta_o   = s4_meta_q;
   assign counter_write_o = s4_counter_q;
 
-  // Set the line flops of a new line as its write lands
+  // Set the line flops of a new line as its write lands. The set and way have
+  // their own flops, loaded by allocations only, so that the forwarding in
+  // hlv_alloc does not hang on the high-fanout nets of the table write.
+  logic [MaxSetBits-1:0] s3_change_set_q;
+  logic [           1:0] s3_change_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_change_set_q <= '0;
+      s3_change_way_q <= '0;
+    end else if (s2_write && s2_allocate_q) begin
+      s3_change_set_q <= s2_set_q;
+      s3_change_way_q <= s2_way_q;
+    end
+  end
+
   always_comb begin
     line_change_o = '0;
     line_change_o.allocate = s3_allocate_q;
-    line_change_o.set = s3_value_q.set;
-    line_change_o.way = s3_value_q.way;
+    line_change_o.set = s3_change_set_q;
+    line_change_o.way = s3_change_way_q;
   end
 
   // Assertions
