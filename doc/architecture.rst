@@ -173,6 +173,13 @@ writes of one lane only. A flush kills a lookup in C0 (no admission, no read
 request), C1 or C2 (no result write, no response) by the squash compare of
 ``hlv_pkg``.
 
+The lookups see each lane's write through a copy of its S3 registers
+(``lookup_write_o`` of ``hlv_train``), with the enable of every half-bank
+decoded in S2, and never through the registers that drive ``table_write_o``.
+In the table write, each half-bank gets the row and way of its own last
+write, from registers loaded only by a write to that half-bank, so that each
+address net reaches the macros of one half-bank only.
+
 Arbiter
 ~~~~~~~
 
@@ -232,7 +239,8 @@ operations, reads both copies and writes no array.
        per-slot compare, history shift, insertion, counter read (copy 3) at
        the resolved old histories, suppression check
    * - S3
-     - ``table_write_o`` of the own copy, line flop change, counter update
+     - ``table_write_o`` of the own copy and its copy for the lookups, line
+       flop change, counter update
        with forwarding from the counter write of this cycle (S4 register of
        the older update of the lane) and of the previous cycle
    * - S4
@@ -255,12 +263,14 @@ takes, in S2, the data of the value port that the group's leader read in C1,
 which is its own line, or its line comes from a forwarded write.
 
 Line data forwarding stays within a lane, because only lane *T* writes copy
-*T*. The lane forwards its S3 write from registers of its own (set, way and
-meta word, loaded only by a write), not from those that drive
-``table_write_o``, because the set and way of the table write reach the
-address pins of every macro of the copy. Flop forwarding crosses lanes: an operation in S1 takes the flop
-changes that the other lanes' operations in S2 will make, and the changes
-landing in its own cycle. A thread update in S2 whose domain is in the walk
+*T*. Only the walk lane, which reads both copies, also takes the meta words
+that the thread lanes write. A thread lane forwards its S3 write, to itself
+and to the walk lane, from registers of its own (set, way and meta word,
+loaded only by a write), not from those that drive ``table_write_o``,
+because the set and way of the table write reach the address pins of every
+macro of the copy. Flop forwarding crosses lanes: an operation in S1 takes
+the flop changes that the other lanes' operations in S2 will make, and the
+changes landing in its own cycle. A thread update in S2 whose domain is in the walk
 mask or the pending mask is dropped there as suppressed, and the decision it
 publishes to younger operations then changes nothing, so no operation
 forwards a write that does not land.

@@ -73,6 +73,7 @@ module hlv_formal_lines
       .meta_rd_data_i   (meta_rd_data),
       .value_rd_data_i  (value_rd_data_i),
       .table_write_o    (table_write),
+      .lookup_write_o   (),
       .counter_rd_en_o  (counter_rd_en),
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data_i),
@@ -383,9 +384,8 @@ module hlv_formal_lines
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
         meta_written[half_bank] = table_write[copy][half_bank].meta_en;
         values_written[half_bank] = table_write[copy][half_bank].value_en;
-        data_common[half_bank] = table_write[copy][half_bank].row == table_write[copy][0].row &&
-            table_write[copy][half_bank].meta == table_write[copy][half_bank%2].meta &&
-            table_write[copy][half_bank].value_way == table_write[copy][0].value_way &&
+        data_common[half_bank] = table_write[copy][half_bank].meta ==
+            table_write[copy][half_bank%2].meta &&
             table_write[copy][half_bank].values == table_write[copy][0].values;
       end
     end

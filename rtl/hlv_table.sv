@@ -36,33 +36,34 @@ module hlv_table
     $error("hlv_table: %0d row bits do not fit the %0d-row macros", RowBits, ValueRows);
   end
 
-  logic                                                                        meta_init_write;
-  logic             [NumReadCopies-1:0][ NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
-  logic             [NumReadCopies-1:0][ MetaAddrBits-1:0]                     meta_wr_addr;
-  hlv_meta_t        [NumReadCopies-1:0][    NumHalves-1:0][   WaysPerHalf-1:0] meta_wr_data;
-  logic             [NumReadCopies-1:0][ValueAddrBits-1:0]                     value_wr_addr;
-  logic             [   NumThreads-1:0][     NumSlots-1:0]                     counter_wr_en;
-  logic             [   NumThreads-1:0][     NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
-  hlv_counter_row_t [   NumThreads-1:0][     NumSlots-1:0]                     counter_wr_data;
+  logic                                                                       meta_init_write;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][   WaysPerHalf-1:0] meta_wr_en;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][  MetaAddrBits-1:0] meta_wr_addr;
+  hlv_meta_t        [NumReadCopies-1:0][   NumHalves-1:0][   WaysPerHalf-1:0] meta_wr_data;
+  logic             [NumReadCopies-1:0][NumHalfBanks-1:0][ ValueAddrBits-1:0] value_wr_addr;
+  logic             [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_en;
+  logic             [   NumThreads-1:0][    NumSlots-1:0][CounterRowBits-1:0] counter_wr_addr;
+  hlv_counter_row_t [   NumThreads-1:0][    NumSlots-1:0]                     counter_wr_data;
 
   // Skip sweep rows beyond the meta depth
   assign meta_init_write = init_meta_i && ((init_row_i >> RowBits) == '0);
 
   // Select meta writes of each copy, the sweep clearing both copies first.
-  // The row, the values and each half's meta words of a copy's write are the
-  // same on every half-bank, so they are taken once.
+  // The values and each half's meta words of a copy's write are the same on
+  // every half-bank, so they are taken once. The row is taken per half-bank,
+  // so that each address net reaches the macros of one half-bank only.
   always_comb begin
     for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
       if (init_meta_i) begin
-        meta_wr_addr[copy] = MetaAddrBits'(init_row_i);
         meta_wr_data[copy] = '0;
       end else begin
-        meta_wr_addr[copy] = MetaAddrBits'(table_write_i[copy][0].row[RowBits-1:0]);
         for (int unsigned half = 0; half < NumHalves; half++) begin
           meta_wr_data[copy][half] = table_write_i[copy][half].meta;
         end
       end
       for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        meta_wr_addr[copy][hb] = init_meta_i ? MetaAddrBits'(init_row_i) :
+            MetaAddrBits'(table_write_i[copy][hb].row[RowBits-1:0]);
         meta_wr_en[copy][hb] = init_meta_i ? {WaysPerHalf{meta_init_write}} :
             table_write_i[copy][hb].meta_en;
       end
@@ -72,9 +73,11 @@ module hlv_table
   // Address the value row by set and way in half
   always_comb begin
     for (int unsigned copy = 0; copy < NumReadCopies; copy++) begin
-      value_wr_addr[copy] = ValueAddrBits'({
-        table_write_i[copy][0].row[RowBits-1:0], table_write_i[copy][0].value_way
-      });
+      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
+        value_wr_addr[copy][hb] = ValueAddrBits'({
+          table_write_i[copy][hb].row[RowBits-1:0], table_write_i[copy][hb].value_way
+        });
+      end
     end
   end
 
@@ -108,7 +111,7 @@ module hlv_table
             .rd_addr_i(MetaAddrBits'(meta_rd_row_i[copy][hb])),
             .rd_data_o(meta_rd_data_o[copy][hb][way]),
             .wr_en_i  (meta_wr_en[copy][hb][way]),
-            .wr_addr_i(meta_wr_addr[copy]),
+            .wr_addr_i(meta_wr_addr[copy][hb]),
             .wr_data_i(meta_wr_data[copy][hb%NumHalves][way]),
             .wr_mask_i({MetaBits{1'b1}})
         );
@@ -129,7 +132,7 @@ module hlv_table
             .rd_addr_i(ValueAddrBits'(value_rd_row_i[copy][hb])),
             .rd_data_o(value_rd_data_o[copy][hb][slot]),
             .wr_en_i  (table_write_i[copy][hb].value_en),
-            .wr_addr_i(value_wr_addr[copy]),
+            .wr_addr_i(value_wr_addr[copy][hb]),
             .wr_data_i(table_write_i[copy][0].values[slot]),
             .wr_mask_i({ValueBits{1'b1}})
         );

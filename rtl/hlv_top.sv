@@ -104,8 +104,9 @@ module hlv_top
   logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row;
   hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data;
 
-  // Table writes, copy T from lane T only
+  // Table writes, copy T from lane T only, and the lookups' copy of them
   hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
+  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_write;
 
   // Line flops
   logic [NumLookupPorts-1:0][MaxSetBits-1:0] lookup_flags_set;
@@ -221,7 +222,7 @@ module hlv_top
       .value_rd_en_o    (value_rd_en),
       .value_rd_row_o   (value_rd_row),
       .value_rd_data_i  (value_rd_data),
-      .table_write_i    (table_write),
+      .table_write_i    (lookup_write),
       .flags_set_o      (lookup_flags_set),
       .flags_i          (lookup_flags),
       .conf_req_o       (conf_req),
@@ -297,6 +298,7 @@ module hlv_top
       .meta_rd_data_i   (meta_rd_data),
       .value_rd_data_i  (value_rd_data),
       .table_write_o    (table_write),
+      .lookup_write_o   (lookup_write),
       .counter_rd_en_o  (train_counter_rd_en),
       .counter_rd_row_o (train_counter_rd_row),
       .counter_rd_data_i(train_counter_rd_data),

@@ -26,6 +26,7 @@ module hlv_train
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
     output hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_o,
+    output hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_write_o,
     output logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en_o,
     output logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row_o,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data_i,
@@ -44,8 +45,14 @@ module hlv_train
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned BankBits = Cfg.BankBits;
+  localparam int unsigned RowBits = hlv_row_bits(Cfg);
   localparam int unsigned WalkWaitBits = $clog2(Cfg.WalkWait + 1);
   localparam logic [WalkWaitBits-1:0] WalkWait = WalkWaitBits'(Cfg.WalkWait);
+
+  // Row and way of each half-bank's last write
+  typedef logic [NumHalfBanks-1:0][RowBits-1:0] half_bank_rows_t;
+  typedef logic [NumHalfBanks-1:0] half_bank_bits_t;
+  typedef logic [NumHalfBanks-1:0][WaysPerHalf-1:0] half_bank_meta_en_t;
 
   // Queue heads
   logic                   [  NumThreads-1:0]      queue_request;
@@ -60,8 +67,16 @@ module hlv_train
   // Decisions seen by every lane, and the writes of each thread lane
   hlv_train_pending_t     [    NumLanes-1:0]      pending;
   hlv_train_meta_write_t  [  NumThreads-1:0]      landing_meta;
+  hlv_train_meta_write_t  [  NumThreads-1:0]      landing_forward;
   hlv_train_meta_write_t  [  NumThreads-1:0]      landed_meta;
   hlv_train_value_write_t [  NumThreads-1:0]      landing_value;
+  half_bank_rows_t        [  NumThreads-1:0]      table_row;
+  half_bank_bits_t        [  NumThreads-1:0]      table_way;
+
+  // Lookups' copy of each lane's write
+  half_bank_meta_en_t     [  NumThreads-1:0]      lookup_meta_en;
+  half_bank_bits_t        [  NumThreads-1:0]      lookup_value_en;
+  hlv_train_lookup_line_t [  NumThreads-1:0]      lookup_line;
 
   // Lane results
   logic                   [  NumThreads-1:0]      lane_stale;
@@ -135,6 +150,12 @@ module hlv_train
         .pending_o        (pending[thread]),
         .landing_meta_o   (landing_meta[thread]),
         .landing_value_o  (landing_value[thread]),
+        .landing_forward_o(landing_forward[thread]),
+        .table_row_o      (table_row[thread]),
+        .table_way_o      (table_way[thread]),
+        .lookup_meta_en_o (lookup_meta_en[thread]),
+        .lookup_value_en_o(lookup_value_en[thread]),
+        .lookup_line_o    (lookup_line[thread]),
         .landed_meta_o    (landed_meta[thread]),
         .line_change_o    (line_change_o[thread]),
         .victim_req_o     (victim_req_o[thread]),
@@ -203,7 +224,7 @@ module hlv_train
       .flags_set_o   (lane_flags_set_o[WalkLane]),
       .flags_i       (lane_flags_i[WalkLane]),
       .pending_i     (pending),
-      .landing_meta_i(landing_meta),
+      .landing_meta_i(landing_forward),
       .landed_meta_i (landed_meta),
       .pending_o     (pending[WalkLane]),
       .line_change_o (line_change_o[WalkLane]),
@@ -211,13 +232,13 @@ module hlv_train
   );
 
   // Write each copy from its own thread lane only. The data goes to every half-bank of the
-  // copy, and only the enables select the one that holds the line.
+  // copy, and only the enables select the one that holds the line. Each half-bank keeps
+  // the row and way of its own last write.
   always_comb begin
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-        table_write_o[copy][half_bank].row =
-            MaxRowBits'(landing_meta[copy].set[SetBits-1:BankBits]);
-        table_write_o[copy][half_bank].value_way = landing_value[copy].way[0];
+        table_write_o[copy][half_bank].row = MaxRowBits'(table_row[copy][half_bank]);
+        table_write_o[copy][half_bank].value_way = table_way[copy][half_bank];
         table_write_o[copy][half_bank].values = landing_value[copy].values;
         table_write_o[copy][half_bank].value_en = landing_value[copy].en &&
             (landing_value[copy].set[BankBits-1:0] == BankBits'(half_bank / 2)) &&
@@ -229,6 +250,20 @@ module hlv_train
               landing_meta[copy].en[(half_bank%2)*WaysPerHalf+way] &&
               (landing_meta[copy].set[BankBits-1:0] == BankBits'(half_bank / 2));
         end
+      end
+    end
+  end
+
+  // Hand each lane's copy of its write to the lookups, with the values of the table write
+  always_comb begin
+    for (int copy = 0; copy < NumReadCopies; copy++) begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        lookup_write_o[copy][half_bank].meta_en = lookup_meta_en[copy][half_bank];
+        lookup_write_o[copy][half_bank].row = lookup_line[copy].row;
+        lookup_write_o[copy][half_bank].meta = {WaysPerHalf{lookup_line[copy].meta}};
+        lookup_write_o[copy][half_bank].value_en = lookup_value_en[copy][half_bank];
+        lookup_write_o[copy][half_bank].value_way = lookup_line[copy].way;
+        lookup_write_o[copy][half_bank].values = landing_value[copy].values;
       end
     end
   end
@@ -275,14 +310,37 @@ module hlv_train
           table_write_o[copy][half_bank].value_en |-> landing_value[copy].en &&
           (table_write_o[copy][half_bank].values == landing_value[copy].values));
 
-      // Consumers may take the row and values of a copy's write from any half-bank, and
-      // its meta words from any half-bank of the same half
+      // Consumers may take the values of a copy's write from any half-bank, and its meta
+      // words from any half-bank of the same half. The row and way are the half-bank's own.
       a_write_data_common :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          table_write_o[copy][half_bank].row == table_write_o[copy][half_bank%2].row &&
           table_write_o[copy][half_bank].meta == table_write_o[copy][half_bank%2].meta &&
-          table_write_o[copy][half_bank].value_way == table_write_o[copy][0].value_way &&
           table_write_o[copy][half_bank].values == table_write_o[copy][0].values);
+
+      a_write_row_landing :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].meta_en != '0 |->
+          table_write_o[copy][half_bank].row ==
+          MaxRowBits'(landing_meta[copy].set[SetBits-1:BankBits]) &&
+          table_write_o[copy][half_bank].value_way == landing_value[copy].way[0]);
+
+      // The lookups' copy of the write agrees with the table write
+      a_lookup_write_enables :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lookup_write_o[copy][half_bank].meta_en == table_write_o[copy][half_bank].meta_en &&
+          lookup_write_o[copy][half_bank].value_en == table_write_o[copy][half_bank].value_en);
+
+      a_lookup_write_meta :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].meta_en != '0 |->
+          lookup_write_o[copy][half_bank].row == table_write_o[copy][half_bank].row &&
+          lookup_write_o[copy][half_bank].meta == table_write_o[copy][half_bank].meta);
+
+      a_lookup_write_values :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          table_write_o[copy][half_bank].value_en |->
+          lookup_write_o[copy][half_bank].value_way == table_write_o[copy][half_bank].value_way &&
+          lookup_write_o[copy][half_bank].values == table_write_o[copy][half_bank].values);
 
       a_value_write_has_meta :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,8 @@ module hlv_train_lane
 #(
     parameter hlv_cfg_t Cfg = HlvCfgDefault,
     parameter int unsigned Thread = 0,
-    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg)
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
+    localparam int unsigned RowBits = hlv_row_bits(Cfg)
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
@@ -23,6 +24,12 @@ module hlv_train_lane
     output hlv_train_pending_t                                            pending_o,
     output hlv_train_meta_write_t                                         landing_meta_o,
     output hlv_train_value_write_t                                        landing_value_o,
+    output hlv_train_meta_write_t                                         landing_forward_o,
+    output logic                   [NumHalfBanks-1:0][       RowBits-1:0] table_row_o,
+    output logic                   [NumHalfBanks-1:0]                     table_way_o,
+    output logic                   [NumHalfBanks-1:0][   WaysPerHalf-1:0] lookup_meta_en_o,
+    output logic                   [NumHalfBanks-1:0]                     lookup_value_en_o,
+    output hlv_train_lookup_line_t                                        lookup_line_o,
     output hlv_train_meta_write_t                                         landed_meta_o,
     output hlv_line_change_t                                              line_change_o,
     output hlv_victim_req_t                                               victim_req_o,
@@ -42,7 +49,6 @@ module hlv_train_lane
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned BankBits = Cfg.BankBits;
-  localparam int unsigned RowBits = hlv_row_bits(Cfg);
   localparam int unsigned CounterSelBits = HistBits - CounterRowBits;
   localparam logic [MaxSetBits-1:0] SetMask = MaxSetBits'((1 << SetBits) - 1);
   localparam logic [NumWays-1:0] OwnWays = (Thread != 0) ? 4'b1100 : 4'b0011;
@@ -396,9 +402,10 @@ module hlv_train_lane
   assign landing_meta_o  = s3_meta_q;
   assign landing_value_o = s3_value_q;
 
-  // Keep a copy of the write for the forwarding within the lane, loaded only by
-  // a write. The set and way of the table write drive the address of every
-  // macro of the copy, and the forwarding compares must not wait on those nets.
+  // Keep a copy of the write for the forwarding within the lane and in the
+  // walk, loaded only by a write. The set and way of the table write drive the
+  // address of every macro of the copy, and the forwarding compares must not
+  // wait on those nets.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_forward_set_q  <= '0;
@@ -419,8 +426,82 @@ module hlv_train_lane
     s3_value_forward.set = s3_forward_set_q;
     s3_value_forward.way = s3_forward_way_q;
   end
+
+  // Hold the row and way of each half-bank's last write, loaded only by a
+  // write to that half-bank, so that each address net of the table write
+  // reaches the macros of one half-bank only
+  logic [NumHalfBanks-1:0]              s2_half_bank_write;
+  logic [NumHalfBanks-1:0][RowBits-1:0] s3_table_row_q;
+  logic [NumHalfBanks-1:0]              s3_table_way_q;
+
+  always_comb begin
+    for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+      s2_half_bank_write[half_bank] = s2_write && (s2_bank == BankBits'(half_bank / 2)) &&
+          (s2_way_q[1] == 1'(half_bank % 2));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_table_row_q <= '0;
+      s3_table_way_q <= '0;
+    end else begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        if (s2_half_bank_write[half_bank]) begin
+          s3_table_row_q[half_bank] <= s2_set_q[SetBits-1:BankBits];
+          s3_table_way_q[half_bank] <= s2_way_q[0];
+        end
+      end
+    end
+  end
+
+  assign table_row_o = s3_table_row_q;
+  assign table_way_o = s3_table_way_q;
+  assign landing_forward_o = s3_meta_forward;
   assign allocation_o = s3_allocate_q;
   assign written_o = s3_written_q;
+
+  // Give the lookups their own copy of the write, with the enable of every
+  // half-bank decoded a stage early, so that no flop of the table write feeds
+  // their forwarding. Its data flops have no reset, which keeps synthesis from
+  // merging them with the table write's flops. Only the enables are reset.
+  logic      [NumHalfBanks-1:0][WaysPerHalf-1:0] s3_lookup_meta_en_q;
+  logic      [NumHalfBanks-1:0]                  s3_lookup_value_en_q;
+  logic      [     RowBits-1:0]                  s3_lookup_row_q;
+  logic                                          s3_lookup_way_q;
+  hlv_meta_t                                     s3_lookup_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_lookup_meta_en_q  <= '0;
+      s3_lookup_value_en_q <= '0;
+    end else begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        s3_lookup_value_en_q[half_bank] <= s2_half_bank_write[half_bank];
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          s3_lookup_meta_en_q[half_bank][way] <= s2_write &&
+              (s2_bank == BankBits'(half_bank / 2)) &&
+              (s2_way_q == 2'((half_bank % 2) * WaysPerHalf + way));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_write) begin
+      s3_lookup_row_q  <= s2_set_q[SetBits-1:BankBits];
+      s3_lookup_way_q  <= s2_way_q[0];
+      s3_lookup_meta_q <= s2_new_meta;
+    end
+  end
+
+  always_comb begin
+    lookup_meta_en_o   = s3_lookup_meta_en_q;
+    lookup_value_en_o  = s3_lookup_value_en_q;
+    lookup_line_o.row  = MaxRowBits'(s3_lookup_row_q);
+    lookup_line_o.way  = s3_lookup_way_q;
+    lookup_line_o.meta = s3_lookup_meta_q;
+  end
 
   // Update each counter from the youngest write of its row
   always_comb begin

@@ -46,6 +46,13 @@ package hlv_train_pkg;
     hlv_values_t values;
   } hlv_train_value_write_t;
 
+  // Line write of a lane as the lookups see it, without the enables and values
+  typedef struct packed {
+    logic [MaxRowBits-1:0] row;
+    logic way;
+    hlv_meta_t meta;
+  } hlv_train_lookup_line_t;
+
   // Halves an update reads: its own in partitioned mode, the named way's half for a
   // hit in shared mode, both for a miss in shared mode
   function automatic logic [1:0] hlv_train_halves(hlv_sharing_e sharing, logic hit, logic way_half,

@@ -81,6 +81,7 @@ module hlv_train_tb;
       .meta_rd_data_i   (meta_rd_data),
       .value_rd_data_i  (value_rd_data),
       .table_write_o    (table_write),
+      .lookup_write_o   (),
       .counter_rd_en_o  (counter_rd_en),
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data),
