@@ -6,7 +6,8 @@ module hlv_train_lane
 #(
     parameter hlv_cfg_t Cfg = HlvCfgDefault,
     parameter int unsigned Thread = 0,
-    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg)
+    localparam int unsigned NumHalfBanks = hlv_num_half_banks(Cfg),
+    localparam int unsigned RowBits = hlv_row_bits(Cfg)
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
@@ -23,6 +24,12 @@ module hlv_train_lane
     output hlv_train_pending_t                                            pending_o,
     output hlv_train_meta_write_t                                         landing_meta_o,
     output hlv_train_value_write_t                                        landing_value_o,
+    output hlv_train_meta_write_t                                         landing_forward_o,
+    output logic                   [NumHalfBanks-1:0][       RowBits-1:0] table_row_o,
+    output logic                   [NumHalfBanks-1:0]                     table_way_o,
+    output logic                   [NumHalfBanks-1:0][   WaysPerHalf-1:0] lookup_meta_en_o,
+    output logic                   [NumHalfBanks-1:0]                     lookup_value_en_o,
+    output hlv_train_lookup_line_t                                        lookup_line_o,
     output hlv_train_meta_write_t                                         landed_meta_o,
     output hlv_line_change_t                                              line_change_o,
     output hlv_victim_req_t                                               victim_req_o,
@@ -42,7 +49,6 @@ module hlv_train_lane
 
   localparam int unsigned SetBits = Cfg.SetBits;
   localparam int unsigned BankBits = Cfg.BankBits;
-  localparam int unsigned RowBits = hlv_row_bits(Cfg);
   localparam int unsigned CounterSelBits = HistBits - CounterRowBits;
   localparam logic [MaxSetBits-1:0] SetMask = MaxSetBits'((1 << SetBits) - 1);
   localparam logic [NumWays-1:0] OwnWays = (Thread != 0) ? 4'b1100 : 4'b0011;
@@ -111,7 +117,8 @@ module hlv_train_lane
   assign s1_allowed = s1_shared ? 4'b1111 : OwnWays;
 
   // A follower has no read and starts from the set as its predecessor saw it
-  hlv_meta_t [NumWays-1:0] s2_word_q;
+  hlv_meta_t             [NumWays-1:0] s2_word_q;
+  hlv_train_meta_write_t               s3_meta_forward;
 
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
@@ -128,7 +135,7 @@ module hlv_train_lane
       .set_i    (s1_op_q.entry.set),
       .array_i  (s1_array),
       .landed_i (landed_meta_o),
-      .landing_i(landing_meta_o),
+      .landing_i(s3_meta_forward),
       .pending_i(pending_o),
       .word_o   (s1_word),
       .id_o     (s1_id)
@@ -243,6 +250,10 @@ module hlv_train_lane
   logic                   [  NumSlots-1:0] s2_count_en;
   hlv_train_meta_write_t                   s3_meta_q;
   hlv_train_value_write_t                  s3_value_q;
+  logic                   [MaxSetBits-1:0] s3_forward_set_q;
+  logic                   [           1:0] s3_forward_way_q;
+  hlv_meta_t                               s3_forward_meta_q;
+  hlv_train_value_write_t                  s3_value_forward;
   hlv_train_value_write_t                  s4_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,12 +315,13 @@ module hlv_train_lane
   // Take the own writes landing in this cycle
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
-      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), s3_meta_q);
+      s2_word[way] = hlv_meta_forward(s2_word_q[way], s2_set_q, SetMask, 2'(way), s3_meta_forward);
     end
-    s2_old_meta   = s2_word[s2_way_q];
+    s2_old_meta = s2_word[s2_way_q];
     s2_old_values = s2_follow_q ? s3_value_q.values : value_rd_data_i[{s2_bank, s2_way_q[1]}];
     s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s4_value_q);
-    s2_old_values = hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s3_value_q);
+    s2_old_values =
+        hlv_values_forward(s2_old_values, s2_set_q, SetMask, s2_way_q, s3_value_forward);
   end
 
   hlv_train_update u_update (
@@ -387,10 +399,109 @@ module hlv_train_lane
     end
   end
 
-  assign landing_meta_o = s3_meta_q;
+  assign landing_meta_o  = s3_meta_q;
   assign landing_value_o = s3_value_q;
+
+  // Keep a copy of the write for the forwarding within the lane and in the
+  // walk, loaded only by a write. The set and way of the table write drive the
+  // address of every macro of the copy, and the forwarding compares must not
+  // wait on those nets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_forward_set_q  <= '0;
+      s3_forward_way_q  <= '0;
+      s3_forward_meta_q <= '0;
+    end else if (s2_write) begin
+      s3_forward_set_q  <= s2_set_q;
+      s3_forward_way_q  <= s2_way_q;
+      s3_forward_meta_q <= s2_new_meta;
+    end
+  end
+
+  always_comb begin
+    s3_meta_forward = s3_meta_q;
+    s3_meta_forward.set = s3_forward_set_q;
+    s3_meta_forward.meta = {NumWays{s3_forward_meta_q}};
+    s3_value_forward = s3_value_q;
+    s3_value_forward.set = s3_forward_set_q;
+    s3_value_forward.way = s3_forward_way_q;
+  end
+
+  // Hold the row and way of each half-bank's last write, loaded only by a
+  // write to that half-bank, so that each address net of the table write
+  // reaches the macros of one half-bank only
+  logic [NumHalfBanks-1:0]              s2_half_bank_write;
+  logic [NumHalfBanks-1:0][RowBits-1:0] s3_table_row_q;
+  logic [NumHalfBanks-1:0]              s3_table_way_q;
+
+  always_comb begin
+    for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+      s2_half_bank_write[half_bank] = s2_write && (s2_bank == BankBits'(half_bank / 2)) &&
+          (s2_way_q[1] == 1'(half_bank % 2));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_table_row_q <= '0;
+      s3_table_way_q <= '0;
+    end else begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        if (s2_half_bank_write[half_bank]) begin
+          s3_table_row_q[half_bank] <= s2_set_q[SetBits-1:BankBits];
+          s3_table_way_q[half_bank] <= s2_way_q[0];
+        end
+      end
+    end
+  end
+
+  assign table_row_o = s3_table_row_q;
+  assign table_way_o = s3_table_way_q;
+  assign landing_forward_o = s3_meta_forward;
   assign allocation_o = s3_allocate_q;
   assign written_o = s3_written_q;
+
+  // Give the lookups their own copy of the write, with the enable of every
+  // half-bank decoded a stage early, so that no flop of the table write feeds
+  // their forwarding. Its data flops have no reset, which keeps synthesis from
+  // merging them with the table write's flops. Only the enables are reset.
+  logic      [NumHalfBanks-1:0][WaysPerHalf-1:0] s3_lookup_meta_en_q;
+  logic      [NumHalfBanks-1:0]                  s3_lookup_value_en_q;
+  logic      [     RowBits-1:0]                  s3_lookup_row_q;
+  logic                                          s3_lookup_way_q;
+  hlv_meta_t                                     s3_lookup_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_lookup_meta_en_q  <= '0;
+      s3_lookup_value_en_q <= '0;
+    end else begin
+      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
+        s3_lookup_value_en_q[half_bank] <= s2_half_bank_write[half_bank];
+        for (int way = 0; way < WaysPerHalf; way++) begin
+          s3_lookup_meta_en_q[half_bank][way] <= s2_write &&
+              (s2_bank == BankBits'(half_bank / 2)) &&
+              (s2_way_q == 2'((half_bank % 2) * WaysPerHalf + way));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_write) begin
+      s3_lookup_row_q  <= s2_set_q[SetBits-1:BankBits];
+      s3_lookup_way_q  <= s2_way_q[0];
+      s3_lookup_meta_q <= s2_new_meta;
+    end
+  end
+
+  always_comb begin
+    lookup_meta_en_o   = s3_lookup_meta_en_q;
+    lookup_value_en_o  = s3_lookup_value_en_q;
+    lookup_line_o.row  = MaxRowBits'(s3_lookup_row_q);
+    lookup_line_o.way  = s3_lookup_way_q;
+    lookup_line_o.meta = s3_lookup_meta_q;
+  end
 
   // Update each counter from the youngest write of its row
   always_comb begin
@@ -418,8 +529,8 @@ module hlv_train_lane
       s4_counter_q <= '0;
       s5_counter_q <= '0;
     end else begin
-      s4_meta_q <= s3_meta_q;
-      s4_value_q <= s3_value_q;
+      s4_meta_q <= s3_meta_forward;
+      s4_value_q <= s3_value_forward;
       s4_counter_q <= s3_counter;
       s5_counter_q <= s4_counter_q;
     end
@@ -428,12 +539,27 @@ module hlv_train_lane
   assign landed_meta_o   = s4_meta_q;
   assign counter_write_o = s4_counter_q;
 
-  // Set the line flops of a new line as its write lands
+  // Set the line flops of a new line as its write lands. The set and way have
+  // their own flops, loaded by allocations only, so that the forwarding in
+  // hlv_alloc does not hang on the high-fanout nets of the table write.
+  logic [MaxSetBits-1:0] s3_change_set_q;
+  logic [           1:0] s3_change_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_change_set_q <= '0;
+      s3_change_way_q <= '0;
+    end else if (s2_write && s2_allocate_q) begin
+      s3_change_set_q <= s2_set_q;
+      s3_change_way_q <= s2_way_q;
+    end
+  end
+
   always_comb begin
     line_change_o = '0;
     line_change_o.allocate = s3_allocate_q;
-    line_change_o.set = s3_value_q.set;
-    line_change_o.way = s3_value_q.way;
+    line_change_o.set = s3_change_set_q;
+    line_change_o.way = s3_change_way_q;
   end
 
   // Assertions
