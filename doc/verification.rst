@@ -64,9 +64,11 @@ background of any test.
 Tests
 -----
 
-``make test`` runs ``dv/run_all.sh``, which starts the three suites below at
-the same time and ends with one line of totals. Each suite builds its
-testbench once, with coverage instrumentation (see `Coverage`_), and the
+``make test`` runs ``dv/run_all.sh``, which starts four suites at the same
+time and ends with one line of totals: the two unit testbenches, the
+top-level tests below, and the trace runs of ``make targets``, whose every
+figure counts as one check against its target. Each simulation suite builds
+its testbench once, with coverage instrumentation (see `Coverage`_), and the
 top-level tests then run four at a time (``TEST_JOBS``). The testbenches are
 compiled at ``-O0``, because compiling them takes far longer than running
 them. A suite's log is printed when the suite ends. Seeds are fixed in the
