@@ -38,7 +38,32 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
 
 # Space the unit pins one track apart, because the unit interfaces are wide
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export PLACE_DENSITY ?= 0.55
+
+# Give four units more room
+# At 40% hlv_train_lane and hlv_train_walk have more ports than pin slots,
+# hlv_lookup leaves global routing congested, and the macros of hlv_table need
+# the space of their channels. At 20% hlv_train_walk, which has 2,280 ports and
+# few cells, still leaves two spacing violations between its pins.
+ifneq ($(filter $(DESIGN_NAME),hlv_train_lane hlv_table),)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),hlv_train_walk)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),hlv_lookup)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
+# Open channels between the register-file macros
+# The platform cuts the rows 2 um around every macro, so macros 4 um apart left
+# the repeaters of wires that cross the array no legal site.
+ifeq ($(DESIGN_NAME),hlv_table)
+export MACRO_PLACE_HALO = 4 2
+export MACRO_ROWS_HALO_X = 1
+export MACRO_ROWS_HALO_Y = 1
+endif

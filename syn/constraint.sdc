@@ -3,9 +3,15 @@
 # The flow takes the synthesis delay target from clk_period
 set clk_period 2500
 set input_max 750
-set input_min 50
 set output_max 750
-set output_min 50
+
+# Hold budget at unit boundaries
+# Every unit must hold its outputs for 100 ps after the clock edge, and every
+# unit input assumes that much. A 50 ps input against a clock tree of about
+# 150 ps made the flow add a hold buffer chain behind every input flop.
+set boundary_hold 100
+set input_min $boundary_hold
+set output_min [expr {-$boundary_hold}]
 
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 

@@ -80,6 +80,36 @@ if {[llength $clocks] != 1} {
   }
 }
 
+# Check that every port has its own minimum and maximum delay
+# The constraints are read back as the timer holds them, where a delay set once
+# for both checks shows up without -min and -max.
+set constraints_copy [file rootname $path_report]_constraints.sdc
+write_sdc -no_timestamp $constraints_copy
+set stream [open $constraints_copy r]
+while {[gets $stream line] >= 0} {
+  if {[regexp {^set_(input|output)_delay\s+(\S+)\s.*-(min|max)\s.*\[get_ports \{([^\}]+)\}\]} \
+         $line -> direction delay min_max port]} {
+    lappend port_delays($port,$min_max) $delay
+  }
+}
+close $stream
+set ports 0
+set ports_ok 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [get_full_name $port]
+  incr ports
+  if {[info exists port_delays($name,min)] && [info exists port_delays($name,max)] &&
+      $port_delays($name,min) ne $port_delays($name,max)} {
+    incr ports_ok
+  } elseif {$ports - $ports_ok <= 3} {
+    puts "pnr: port $name has no separate minimum and maximum delay"
+  }
+}
+figure "ports with min and max delays" "$ports_ok of $ports"
+if {$ports == 0 || $ports_ok != $ports} {
+  check_failed "[expr {$ports - $ports_ok}] ports without separate min and max delays"
+}
+
 # Check the worst and total negative slack of every corner
 # An empty corner reports an infinite slack, which counts as missing.
 set labels {max setup min hold}
