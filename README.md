@@ -1,160 +1,320 @@
 # Houilles-LVP
 
-Houilles-LVP is a load value predictor for a two-thread RV64 core. It keeps
-the last four 64-bit values of 1,024 loads, with a 10-bit outcome history per
-value and per-thread SAg confidence counters, and it isolates the two
-hardware threads and 64 software domains from each other. Rename sends three
-lookups per cycle and gets a predicted value or a reason three cycles later.
-The load pipes send three writebacks per cycle, and the block reports the
-oldest mispredicted load of each thread one cycle later. The ROB commits two
-loads per cycle, and only committed loads train the table. No port has
-backpressure. The block runs on one clock at 400 MHz on ASAP7.
+Houilles-LVP is a load value predictor for a two-thread RV64 core. Its table
+holds 1,024 tagged lines in 256 sets of 4 ways. A line keeps the last four
+64-bit values of one load with a 10-bit outcome history per value, and each
+thread has separate SAg confidence counters. A line also carries its owner
+thread and a 6-bit software domain, and a lookup matches a line only when
+both equal those of the request, so no thread or domain gets a prediction
+from another's data.
+
+Rename sends three lookups per cycle and receives a predicted value, or the
+reason why none was given, three cycles later. The load pipes send three
+writebacks per cycle, and the block reports the oldest mispredicted load of
+each thread one cycle later. The ROB commits two loads per cycle, and only
+committed loads train the table. The core-side ports have no backpressure.
+The block runs on one clock at 400 MHz on ASAP7 with one active-low
+asynchronous reset.
+
+This is release 1.0. It passes `make ci`, `make synth` at 400 MHz with
+positive slack and `make gls`. `make pnr` passes for eight of the ten
+units, and the two that do not, `hlv_lookup` and `hlv_table`, are listed
+under Known issues with what each still needs. No known issue is a missing
+feature, a data corruption or a hang.
 
 ```
-   lookups x3          writebacks x3         commits x2   flushes x2      APB4
-       |                     |                    |           |             |
- +-----v------+  alloc  +----v-------+  view  +---v-----------v---+   +-----v-----+
- | hlv_lookup |-------->|  hlv_vpq   |<-------|   hlv_validate    |   |  hlv_ctx  |
- |  arbiter,  | result  | 64 entries |        | compares, oldest  |   | registers,|
- |  snapshot  |-------->|            |        | mispredict        |   | counters, |
- +--+------+--+         +-----+------+        +-------------------+   | walk, init|
-    |      | C1/C2            | commits                                +-----+-----+
-    |  +---v------+     +-----v------+  victim  +-----------+               |
-    |  | hlv_conf |     | hlv_train  |<-------->| hlv_alloc |     modes, walk, init
-    |  +---+------+     | 3 lanes    |          | NRU, caps |               |
-    |      |            +-----+------+          +-----------+               |
- +--v------v------------------v-------------------------------------------v--+
- |  hlv_table: 192 fakeregfile_64x64 (meta, values) and 32 fakeregfile_128x64 |
- |  (counters), one read copy of meta and values per thread                  |
- +---------------------------------------------------------------------------+
+ lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
+    |           ^            |           |             |              ^
++---v-----------+----+    +--v-----------v------+   +--v--------------+-------+
+| hlv_lookup         |    | hlv_vpq             |   | hlv_validate            |
+|  hash, admission,  |--->|  64 entries,        |<->|  64-bit compares,       |
+|  snapshot, match,  |    |  32 per thread      |   |  oldest mispredict      |
+|  response          |    +----------+----------+   +-------------------------+
+| hlv_lookup_arb     |               | committed loads
+|  half-bank ports   |               v
++-+-----+---------+--+    +----------v----------+        +--------------------+
+  |     |         ^       | hlv_train           |        | hlv_alloc          |
+  | +---v-------+ |       |  input stages,      |<------>|  line valid,       |
+  | | hlv_conf  | +-------|  16-entry queues,   | victim |  owner and NRU     |
+  | |  counters,|  lane   |  lanes: thread 0,   | flops  |  flops, caps,      |
+  | |  maximum, |  grants |  thread 1, walk     |        |  occupancy         |
+  | |  threshold|         +----------+----------+        +--------------------+
+  | +---+-------+                    |                    line flops are read
+  |     |                            |                    by hlv_lookup too
++-v-----v----------------------------v----------------------------------------+
+| hlv_table   meta and values, one copy per thread    192 fakeregfile_64x64   |
+|             counters per thread, 4 read copies       32 fakeregfile_128x64  |
++-----------------------------------------------------------------------------+
++-----------------------------------------------------------------------+
+| hlv_ctx   APB4 registers, modes, event counters, invalidation walk,   |<-APB4
+|           initialization sweep                                        |
++-----------------------------------------------------------------------+
 ```
+
+A lookup is hashed and given a VPQ entry in `hlv_lookup`, whose arbiter
+(`hlv_lookup_arb`) assigns the half-bank read ports. It reads the meta and
+value words of its thread's copy in `hlv_table`, matches them against the
+line flops of `hlv_alloc`, and takes its confidence from `hlv_conf`. A
+writeback is compared in `hlv_validate` with the prediction held in its VPQ
+entry. A commit moves the entry into its thread's training queue in
+`hlv_train`, where a lane updates the line by read-modify-write and asks
+`hlv_alloc` for a victim when the load has no line. A flush frees the VPQ
+entries of its thread and also stops that thread's lookups in flight.
+`hlv_ctx` holds the modes that the other units read, the event counters, the
+invalidation walk, which the walk lane of `hlv_train` carries out, and the
+sweep that clears the arrays after reset.
 
 ## Features
 
-- Tagged SAg last-four-value prediction with the insertion rule, both
-  counter profiles (4-bit, threshold 9, penalty 3; 5-bit, threshold 16,
-  penalty 16) and last-value mode, selected at run time.
-- Three lookups, three writebacks and two commits per cycle. The response
-  comes exactly three cycles after the request, and a mispredict report one
-  cycle after the writeback.
-- Thread-private copies of the meta and value arrays. Each copy is read by
-  its own thread and the walk and written only by its own thread's
-  training, and the valid and owner bits of every line are flops, so the two
-  threads share no array port in either sharing mode.
-- A 64-entry VPQ split 32 and 32, writeback and commit checks by ROB id, and
-  per-thread flushes that also kill lookups in flight.
-- Training through two 16-entry queues and a five-stage read-modify-write
-  pipeline with forwarding, a generation check and urgency rules.
-- Static way partition or shared ways with per-set occupancy caps.
+- Tagged SAg last-four-value prediction as in Burtscher and Zorn, "Exploring
+  Last n Value Prediction", section 2. A value already held in a line is not
+  duplicated. A new value enters the youngest slot and the oldest drops.
+- Run-time modes set through APB4: off, last value or last four, the counter
+  profile (4-bit counters with threshold 9 and penalty 3, or 5-bit counters
+  with threshold 16 and penalty 16), and the sharing mode (static way
+  partition, or shared ways with a per-thread cap on the ways held in one
+  set).
+- Three lookups, three writebacks, two commits and one flush per thread
+  per cycle. A response comes three cycles after its request and a
+  mispredict report one cycle after its writeback.
+- Separate copies of the meta and value arrays for each thread, with the
+  valid and owner bits of the lines in flops, so the two threads share no
+  array port in either sharing mode.
+- A 64-entry prediction queue (VPQ) split 32 and 32 between the threads,
+  writeback and commit checks by ROB id, and per-thread flushes.
+- Training at commit only, through two 16-entry queues and a five-stage
+  read-modify-write pipeline with forwarding. A generation check drops
+  updates to lines that have been reallocated.
 - Domain invalidation by a walk that runs while lookups continue.
-- APB4 registers, 19 event counters per thread, and the C header
+- APB4 registers, 19 event counters of 48 bits per thread, and the C header
   `sw/hlv_regs.h`.
 
-The port and register specification is `doc/interface.rst`. The
-microarchitecture is described in `doc/architecture.rst`, and the findings of
-the design review and the tests that cover them in `doc/design_review.rst`.
+The interface specification (`doc/interface.rst`) gives the ports, the
+cycle behaviour and the register map in full. The microarchitecture is
+described in `doc/architecture.rst`, the design review and the tests that
+cover its findings in `doc/design_review.rst`, and the test plan, proofs and
+coverage in `doc/verification.rst`.
 
-## Running
+## Configuration
+
+Sizes are fields of the configuration struct `hlv_cfg_t` in `hlv_pkg`, which
+you pass to `hlv_top` as the parameter `Cfg`. The request and response
+structs are type parameters of `hlv_top` with defaults in `hlv_pkg`. A
+replacement type must keep the fields named in the interface specification
+with the same width.
+
+| Field | `HlvCfgDefault` | `HlvCfgLayout` | `HlvCfgFormal` |
+| --- | --- | --- | --- |
+| `SetBits` (sets) | 8 (256) | 4 (16) | 2 (4) |
+| `BankBits` (banks) | 3 (8) | 1 (2) | 1 (2) |
+| `VpqPerThread`, `VpqReserved` | 32, 16 | 4, 2 | 4, 2 |
+| `TrainQueueDepth`, `UrgentLevel` | 16, 12 | 4, 3 | 4, 3 |
+| `UrgentWait`, `WalkWait` | 8, 8 | 8, 8 | 2, 2 |
+| `CapReset` | 2 | 2 | 2 |
+
+`HlvCfgDefault` is the product configuration. `HlvCfgLayout` is used for
+layout and the gate-level simulation (through `syn/hlv_top_layout.sv`), and
+`HlvCfgFormal` for the proofs.
+
+After reset the block is disabled, in last-four mode with the 5-bit profile
+and partitioned ways (`CTRL` = 0x4), and each thread may hold 2 ways of a set
+in shared mode (`CAPS` = 0x202). Set `CTRL.ENABLE` to start predicting. The
+arrays are not reset. For the first 128 cycles in which `ready_o` is high,
+the block clears the lines and counters, and lookups get the reason
+`initializing`.
+
+## Ports
+
+| Port | Dir | Width or type | Description |
+| --- | --- | --- | --- |
+| `clk_i` | in | 1 | Clock, 400 MHz |
+| `rst_ni` | in | 1 | Asynchronous reset, active low, released synchronously |
+| `ready_o` | out | 1 | Transfers are taken only while high |
+| `lookup_req_i` | in | 3 x `hlv_lookup_req_t` | Thread, domain, PC and ROB id of a load at rename |
+| `lookup_rsp_o` | out | 3 x `hlv_lookup_rsp_t` | Prediction or reason, VPQ index, three cycles after the request |
+| `wb_req_i` | in | 3 x `hlv_wb_req_t` | Actual value of a load and whether it consumed the prediction |
+| `mispredict_o` | out | 2 x `hlv_mispredict_t` | Oldest mispredicted writeback of each thread, one cycle later |
+| `commit_req_i` | in | 2 x `hlv_commit_req_t` | Committed loads, port 0 older than port 1 within a thread |
+| `flush_req_i` | in | 2 x `hlv_flush_req_t` | Squash of one thread from a ROB id on |
+| `psel_i` to `pslverr_o` | | APB4 | Register port, 12-bit byte address, 32-bit data |
+
+Lookups, writebacks, commits and flushes presented while `ready_o` is low
+are ignored. An APB transfer presented then waits, because `pready_o`
+follows `ready_o`.
+
+## Building and testing
+
+`make ci` is the test command of the repository. CI calls it through
+`.ci/run`, which installs the packages it needs and runs `make -k -j 6 -O ci`.
+The other targets run outside CI.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage`, the checks that CI runs through `.ci/run` as `make -k -j 6 -O ci` (24 minutes on 8 cores, with a layout run beside it) |
+| `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage` |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
 | `make test` | Unit testbenches, the top-level tests against the reference model, and the trace runs of `make targets` |
 | `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
+| `make formal` | SymbiYosys proofs of the required properties at `HlvCfgFormal` |
+| `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
+| `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
 | `make synth` | ASAP7 synthesis of the full-size block at 400 MHz and its timing |
 | `make pnr` | Layout of each unit at `HlvCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
 | `make gls` | The directed test on the RTL, then the X check and the directed test on the synthesized netlist of `hlv_top_layout` in Icarus Verilog |
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
-| `make formal` | SymbiYosys proofs of the required properties at the formal configuration |
-| `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
-| `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
 
-`make ci` is the test command of the repository, and `.ci/run` calls it. The
-tools are Verilator 5.052,
-slang, Yosys with `read_slang`, and OpenROAD-flow-scripts in `$FLOW_HOME` for
-`make synth`.
+To run some of the top-level tests only, pass a regular expression to the
+test script, for example `dv/run_tests.sh walk_`. Seeds are fixed in
+`dv/tests/tests.list` and `dv/tests/tests_extra.list`.
 
-Load traces come from the team's own RISC-V programs in `dv/tests/cases/`,
-built with gcc-riscv64-unknown-elf. The commit log comes from Debian's qemu-user
-(`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which logs the registers
-before every instruction; `dv/workloads/commit_loads.py` takes each load's
-PC, value and distance from the previous load from that log. The traces are
-committed with their generator, and `make workloads` rebuilds them (it needs
-the packages gcc-riscv64-unknown-elf and qemu-user).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+lcov, Icarus Verilog 13 for `make gls`, and OpenROAD-flow-scripts in
+`$FLOW_HOME` for `make synth`, `make pnr` and `make gls`.
+
+Load traces come from the project's own RISC-V programs in
+`dv/tests/cases/`, built with gcc-riscv64-unknown-elf. The commit log comes
+from Debian's qemu-user (`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which
+logs the registers before each instruction. `dv/workloads/commit_loads.py`
+takes each load's PC, value and distance from the previous load from that
+log. The traces are committed with their generator, and `make workloads`
+rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | -2,662 ps (missed) | `make synth` |
-| Standard cells and macros, full size | | 303,552 cells, 224 macros, 88,892 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +159.6 ps, TNS 0 | `make synth` |
+| Standard cells, macros and area, full size | | 305,955 cells, 224 macros, 89,272 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
-| Committed loads dropped, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
-| Committed loads dropped, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
-| Thread 0 coverage and accuracy beside the stream, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
-| The same, shared with caps of 2, saturated and paced | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
-| Top-level tests checked exactly against the model | every response | every response of all 61 runs | `make test` |
-| Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.1% | `make coverage` |
+| Committed loads dropped from training, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
+| Committed loads dropped from training, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
+| Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
+| The same, shared with caps of 2 | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
+| Top-level tests checked against the reference model | every response | every response of all 66 runs | `make test` |
+| Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.2% | `make coverage` |
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
-| Formal proofs | all pass | 19 of 19 | `make formal` |
-| Synthesized netlist of `hlv_top_layout` in Icarus from X: control outputs known after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M37, equivalent) | `make mutants` |
+| Formal tasks (11 proofs and 8 cover tasks) | all pass | 19 of 19 | `make formal` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M37, see Known issues) | `make mutants` |
+| Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
+| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 10 | 8 of 10 (see Layout) | `make pnr` |
 
-The trace runs drive both threads from the load traces, each thread paired
-with a different program. The saturated runs commit one load per thread
-every cycle, which is exactly the training rate of one thread. The paced runs
-commit each load after the instructions before it, at two instructions per
-thread per cycle, which gives 0.39 to 0.91 loads per cycle. The synthesis
-figure comes from hierarchical synthesis with the stock flow, timed with no
-wire load and with reset recovery not yet timed.
+`make test` runs the trace measurements of `make targets` as one of its
+suites, so every figure of `make targets` is also checked in CI. The trace
+runs drive both threads from the load traces, each thread paired with a
+different program. The saturated runs commit one load per thread each
+cycle, which is the full training rate of one thread. The paced runs commit
+each load after the instructions before it, at two instructions per thread
+per cycle, which gives 0.39 to 0.91 loads per cycle. The isolation runs
+compare thread 0 beside a streaming thread 1 (unique PCs, random values)
+with thread 0 running alone.
 
-The largest units of the full-size synthesis (`make synth`) are:
+The synthesis figures come from hierarchical synthesis with the stock flow,
+timed with no wire load and before any buffering. Reset recovery and
+removal are timed in the layout only, because the reset net is not yet
+buffered after synthesis.
+
+### Synthesis by unit
+
+The largest units of the full-size synthesis (`make synth`), each with the
+units it contains, are:
 
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
-| `hlv_lookup` with `hlv_lookup_arb` | 81,498 | 7,778 |
-| `hlv_vpq` | 69,022 | 10,589 |
-| `hlv_alloc` (line flops, NRU bits, victim choice) | 52,475 | 5,739 |
-| `hlv_train_lane`, each of two | 21,383 | 2,298 |
+| `hlv_lookup` with `hlv_lookup_arb` | 83,434 | 8,001 |
+| `hlv_vpq` | 68,958 | 10,588 |
+| `hlv_alloc` (line flops, NRU bits, victim choice) | 53,137 | 5,784 |
+| `hlv_train_lane` with its update and snoop, each of two | 25,066 and 24,985 | 2,750 and 2,740 |
 | `hlv_ctx_counters` | 11,772 | 1,693 |
-| `hlv_train_queue`, each of two | 8,446 | 1,341 |
-| `hlv_train_walk` | 8,294 | 774 |
+| `hlv_train_walk` with its two snoops | 10,938 | 1,034 |
+| `hlv_train_queue`, each of two | 8,446 and 8,397 | 1,341 and 1,336 |
 | `hlv_conf` | 6,712 | 747 |
+
+### Layout
+
+The whole block has 104,967 cells even at `HlvCfgLayout` (the synthesis
+step of `make gls`), past the 40,000 cells of one whole-block
+layout, because the 64-bit datapaths of the ports do not shrink with the
+table. `make pnr` therefore lays out the units one at a time at
+`HlvCfgLayout`, from one flow configuration (`syn/config.mk`) and one SDC
+(`syn/constraint.sdc`). The SDC sets the 2.5 ns clock and separate minimum
+and maximum delays on every port: each side of a unit boundary takes 750 ps
+of the cycle, and each unit holds its outputs for 100 ps after the clock
+edge, which every input assumes. `syn/pnr_check.sh` then passes a unit only
+when every net is routed, the router reports no DRC violation, setup and
+hold slack are not negative at the slow (WC) and fast (BC) corners against
+that SDC, and the reset recovery and removal paths are timed.
+
+| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, worse corner (ps) | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `hlv_validate` | 1,645 | 163 | +450.9 | +3.0 | 0 | passes |
+| `hlv_conf` | 7,803 | 848 | +367.4 | +21.4 | 0 | passes |
+| `hlv_ctx` | 14,891 | 1,967 | +93.4 | +32.7 | 0 | passes |
+| `hlv_alloc` | 4,768 | 537 | +76.0 | +11.4 | 0 | passes |
+| `hlv_vpq` | 9,897 | 1,491 | +184.9 | +24.2 | 0 | passes |
+| `hlv_train_queue` | 3,565 | 504 | +472.8 | +16.9 | 0 | passes |
+| `hlv_train_walk` | 1,804 | 194 | +940.2 | +0.4 | 0 | passes |
+| `hlv_train_lane` | 19,240 | 2,197 | +14.3 | +26.9 | 0 | passes |
+| `hlv_lookup` | | | | | | detailed routing not finished |
+| `hlv_table` | | | | | | fails in clock tree synthesis |
+
+`hlv_train_lane` and `hlv_alloc` were laid out from this release's RTL. The
+other units were laid out from the RTL before the last timing change, whose
+files for those units differ from this release only by a comment in
+`hlv_pkg` and an added type in `hlv_train_pkg`. Every unit was checked
+against this release's `syn/constraint.sdc`. The units use 40% core
+utilization, except `hlv_train_lane`, `hlv_table` and `hlv_lookup` (30%) and
+`hlv_train_walk` (15%), whose thousands of ports need the perimeter.
+
+Paths between units are timed by `make synth` at full size, where the
+whole block is one netlist. The little logic of `hlv_top` and `hlv_train`
+outside these units (port gating, lane wiring and table write selection) is
+in no unit layout. The gate-level simulation uses the synthesized netlist of
+`hlv_top_layout`, not a routed one, because the routed clock tree needs
+delays that a zero-delay simulation does not have.
 
 ## Known issues
 
-- The block has 224 macros (about 52,800 um2) instead of the 128 of the
-  original storage plan, because each thread has its own copy of the meta and
-  value arrays, and 303,552 cells instead of roughly 100,000. Most of the
-  logic is the 64-bit datapath of three lookup, three writeback and two
-  commit ports, and the VPQ's two 64-bit values per entry, which must stay in
-  flops because a mispredict is reported one cycle after its writeback.
-- `make synth` misses 400 MHz by 2,662 ps at the slow corner. The worst
-  path runs in the first training stage from a landing write's way bit (an
-  unbuffered net with a fanout of 69, which alone takes 2.7 ns before
-  placement) through the line flop forwarding, the tag match of one lane,
-  the victim choice of both threads in one set and the other lane's NRU
-  touch. The victim choice of the second thread and the NRU update wait for
-  the first thread's match, and they must be computed in parallel and
-  selected late.
-- `make pnr` has not passed, so the block is not released. It lays out the
-  units one at a time at `HlvCfgLayout`, because the whole block has about
-  132,000 cells even at that configuration, past the 40,000 cells of one
-  whole-block layout (the 64-bit datapath of every port does not shrink with
-  the table). Six units of the design before the VPQ cut and the line-copy
-  change, `hlv_validate`, `hlv_conf`, `hlv_ctx`, `hlv_vpq`, `hlv_alloc` and
-  `hlv_train_queue` (1,320 to 15,414 cells), were routed with no DRC
-  violation and no negative setup or hold slack at either corner. None of
-  the revised units and neither `hlv_lookup`, `hlv_table` nor the training
-  lanes have been laid out.
-- No proof runs at the default size or at `hlv_top`. Two assumptions of
-  the proofs are shown by no other proof: that no commit arrives in the
-  first cycle after reset or during the sweep, which the interface
-  specification rules out, and the arbiter harness's own statement of which
-  halves a lookup reads.
-- Six lines and six branches of `make coverage` count as missed although
-  their cover points are hit: early `return` statements inside an `if`,
-  whose counter Verilator 5.052 places after the `return`.
+- `make pnr` does not pass for two of the ten units, so the layout
+  sign-off is incomplete.
+  - `hlv_lookup` (30% utilization, placement density 0.45) gets through
+    placement, clock tree synthesis and global routing without overflow,
+    but detailed routing needs about 11 GB and more than an hour per pass.
+    It had 11,140 violations after its first pass and 1,847 after its
+    second, and it was stopped when the shared machine ran out of memory,
+    so no routed result exists for this release. At 40% utilization global routing was congested. A
+    re-timing of its global-route result against `syn/constraint.sdc`
+    (outside `make pnr`) shows -39.0 ps of setup slack on 95 outputs
+    (`conf_req_o`, `value_rd_row_o`). Those paths run from `table_write_i`
+    through the write forwarding and the tag match to the counter and value
+    row selects, in the 1,000 ps that the 750 ps input and output budgets
+    leave. The fix belongs in the RTL: compare the lanes' write one cycle
+    earlier from flops, so that no path runs from `table_write_i` to an
+    output.
+  - `hlv_table` fails in clock tree synthesis. Its 160 macro clock pins,
+    spread over 175 by 152 um, get a clock latency of 320 to 850 ps, so
+    its inputs, which arrive 100 ps after the edge, miss the macros' hold
+    time by up to 612 ps. Hold repair stops at the flow's buffer limit
+    after 7,955 buffers. The unit needs an input hold budget that accounts
+    for its clock latency, or a floorplan that keeps each bank's macros and
+    clock tree together.
+  - Paths between units are timed only at full size by `make synth`.
+- The full-size block has 224 macros (about 52,800 um2 of the area in
+  `make synth`), because each thread has its own copy of the meta and value
+  arrays, and 305,955 cells. Most of the logic is the 64-bit datapath of
+  three lookup, three writeback and two commit ports, and the two 64-bit
+  values of each VPQ entry, which must stay in flops because a mispredict is
+  reported one cycle after its writeback.
+- No proof runs at the default size or at `hlv_top`. The training bound of
+  183 cycles at `HlvCfgDefault` is checked only by the assertion
+  `a_update_bound` in simulation. Two assumptions of the proofs are shown by
+  no other proof: that no commit arrives in the first cycle after reset or
+  during the sweep, which the interface specification rules out, and the
+  arbiter harness's own statement of which halves a lookup reads.
+- Six lines and six branches of `make coverage` count as missed although the
+  tests take them. They are early `return` statements inside an `if`, whose
+  counter Verilator 5.052 places after the `return`.
+- Mutant M37 survives and is waived. It changes `unused_caps` in
+  `hlv_lookup`, a signal that only keeps lint quiet about unused cap fields
+  and drives nothing, so no test can detect it. It was not checked with eqy
+  or mcy.
