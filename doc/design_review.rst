@@ -8,11 +8,14 @@ tests after the RTL was written, and they changed the arbitration. The
 change to thread-private line copies, with line ownership in flops, was
 reviewed in the same way before its RTL was written. The review of the
 change as planned found V1 to V4, and the review of this specification of it
-found W1 to W4. Every
-finding below is fixed in the design that this repository contains, and each
-row names the test or run that covers it. Test names are those of ``dv/tests/tests.list`` (top level,
-``make test``), ``dv/unit/train`` (training unit testbench, ``make test``) and
-``dv/trace`` (trace runs, ``make targets``).
+found W1 to W4. Every finding below is fixed in the design that this
+repository contains, and each row names the test or run that covers it.
+
+A plain test name is a top-level test of ``dv/tests/tests.list`` or
+``dv/tests/tests_extra.list``, and a name marked "unit" is a test of the
+training testbench in ``dv/unit/train``. Both run in ``make test``. The
+trace runs of ``dv/trace`` are run by ``make targets`` and also as a suite
+of ``make test``. The Verification document says what each test checks.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -116,7 +119,9 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Minor
      - Layout runs at ``HlvCfgLayout``, one unit at a time, because the
        block is past that limit even there.
-     - ``make synth`` at full size
+     - ``make synth`` at full size, ``make pnr`` of each unit at
+       ``HlvCfgLayout``, whose open units are listed under Known issues in
+       the README
    * - R1
      - The block was reset while the core ran. A mispredicted load wrote
        back during the reset and was neither compared nor reported.
@@ -124,7 +129,8 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - ``ready_o`` is low during reset. The core treats as mispredicted every
        consumed prediction written back while ``ready_o`` is low or in the
        cycle before it fell.
-     - ``f9_reset_in_flight``
+     - ``random_partitioned`` and ``random_shared`` (consumed writebacks
+       during a reset under traffic), ``f9_reset_in_flight``
    * - R2
      - In shared mode a streaming thread took all 32 pool entries and left
        the other thread 16.
@@ -138,15 +144,15 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Serious
      - The cap limits the ways of one set that a thread may hold, so a
        thread at its cap always has a line of its own in the set.
-     - unit ``caps`` and ``caps_refusal``, ``train_caps_and_refusals``
+     - unit ``caps_refusal``, ``train_caps_and_refusals``
    * - R4
      - In shared mode a streaming thread's lookups took read ports from the
        other thread's lookups and training, past the 5-point limit and the
        training target.
      - Serious
      - Each thread has its own read copy of the meta and value arrays.
-     - ``f4_same_pc_both_threads_shared``, ``throughput_full_rate``,
-       ``make targets``
+     - ``f4_same_pc_both_threads_shared``, ``random_shared``, the
+       throughput and isolation runs of ``make targets`` in shared mode
    * - R5
      - Software returned to shared mode before the partition walk ended, so
        one load could match two lines.
@@ -155,7 +161,9 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
        partitioned mode is held pending until the partition clear has
        landed. The partition walk of the first design is gone, because the
        clear now needs no array port.
-     - ``mode_sharing_round_trip``, ``mode_partition_during_walk``
+     - ``mode_sharing_round_trip``,
+       ``v3_partition_with_allocations_in_flight``,
+       ``mode_partition_during_walk``
    * - T1
      - A load committing every cycle was looked up every cycle too. Lookups
        beat non-urgent updates, so the training queue sat at the urgent
@@ -172,7 +180,7 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Serious
      - An update shares the reads of a winning lookup of the same line of
        its thread.
-     - ``make targets``, isolation runs in partitioned mode
+     - unit ``ride``, ``make targets``, isolation runs in partitioned mode
    * - V1
      - An update of domain 5 issued before the invalidation command chose an
        invalid way. The walk passed the set before the write landed, so a
@@ -219,7 +227,7 @@ row names the test or run that covers it. Test names are those of ``dv/tests/tes
      - Serious
      - A group that wins its ports reads its meta and, on a hit, its value
        row, whatever happens to it afterwards.
-     - ``w1_shared_read_of_stopped_group``
+     - ``w1_shared_read_of_stopped_group``, ``lookup_ports_before_checks``
    * - W2
      - An update followed its predecessor on the same set, tag and domain,
        but the predecessor's lookup had named a way and its own had not, so

@@ -9,8 +9,8 @@ the tests are written from the interface specification only. Two units, the
 VPQ with validation and the training pipeline, also have testbenches of their
 own. A trace-driven bench replays the load streams of RISC-V programs and
 measures the performance targets. Every module carries concurrent
-assertions, and every simulation runs with them on and with the arrays
-starting from random contents.
+assertions, and every simulation of ``make test`` runs with them on. The RAM
+models start from random contents.
 
 Reference model
 ---------------
@@ -67,12 +67,13 @@ Tests
 ``make test`` runs ``dv/run_all.sh``, which starts four suites at the same
 time and ends with one line of totals: the two unit testbenches, the
 top-level tests below, and the trace runs of ``make targets``, whose every
-figure counts as one check against its target. Each simulation suite builds
-its testbench once, with coverage instrumentation (see `Coverage`_), and the
-top-level tests then run four at a time (``TEST_JOBS``). The testbenches are
-compiled at ``-O0``, because compiling them takes far longer than running
-them. A suite's log is printed when the suite ends. Seeds are fixed in the
-lists. A failing test that is listed in ``dv/tests/known_issues.list`` is
+figure counts as one check against its target. Each suite builds its
+testbench once. The unit and top-level testbenches are built with coverage
+instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
+far longer than running them. The trace bench is built without coverage. The
+top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
+when the suite ends. Seeds are fixed in the lists, which hold 49 tests in 66
+runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
 reported but not counted.
 
 .. list-table:: Top-level tests (``dv/tests/tests.list``, ``dv/tests/tests_extra.list``)
@@ -84,7 +85,9 @@ reported but not counted.
    * - ``smoke``
      - Initialization sweep, enable, train and predict, register reset values
    * - ``random_partitioned``, ``random_shared``
-     - Full-rate traffic on every port, flushes, protocol errors and resets
+     - Full-rate traffic on every port and flushes, with a reset in
+       mid-traffic during which consumed writebacks arrive (R1), and the
+       stale writebacks and commits after it
    * - ``f3_same_thread_three_lookups``
      - Three lookups of one thread per cycle while it trains every cycle
    * - ``f4_same_pc_both_threads_shared``
@@ -102,9 +105,13 @@ reported but not counted.
    * - ``mode_enable_toggle``, ``mode_last_value_toggle``,
        ``mode_profile_switch``
      - Mode changes under traffic (M1 for the profile switch)
-   * - ``mode_sharing_round_trip``, ``mode_partition_during_walk``
-     - Partitioned and shared in both directions, the deferred return to
-       shared mode (R5)
+   * - ``mode_sharing_round_trip``
+     - Partitioned and shared in both directions under traffic, and the
+       deferred return to shared mode written two cycles after the change
+       to partitioned mode (R5)
+   * - ``mode_partition_during_walk``
+     - A change to partitioned mode during an invalidation walk: the
+       partition clear lands at once and the walk goes on
    * - ``walk_invalidate_under_traffic``, ``walk_second_command``,
        ``walk_domain_reuse``, ``walk_urgent_over_lookups``
      - Invalidation while the domain is in use, a pending command, reuse of
@@ -113,26 +120,44 @@ reported but not counted.
    * - ``counters_vs_model``
      - All 19 counters of both threads, ``CLEAR``, 48-bit reads
    * - ``reset_alone_mid_traffic``
-     - Reset in mid-traffic and an access on every port in the first cycle
-       after it (R1)
-   * - ``train_*``
-     - Stale updates after a reallocation by the other thread, partial-tag
-       aliasing, the counter floor under penalty 16, the VPQ drain (F7),
-       caps and refusals, a miss stream into one set (F5)
+     - Two resets in mid-traffic, each followed by a lookup, a stale
+       consumed writeback, a stale commit and an APB access in the first
+       ready cycle (F9)
+   * - ``train_reallocated_by_other_thread``
+     - A held update of thread 0 whose line thread 1 has reallocated in
+       shared mode is dropped as stale and writes nothing
+   * - ``train_partial_tag_alias``
+     - Two PCs of one thread with equal set and tag share one line
+   * - ``train_counter_floor_penalty16``
+     - A counter at 31 falls to zero under penalty 16 and stays there, and
+       exactly the expected loads predict after their value changes
+   * - ``train_drain_full_vpq_partitioned``,
+       ``train_drain_full_vpq_shared``
+     - A thread's 32 entries, committed at two per cycle, all train with no
+       queue-full drop (F7)
+   * - ``train_caps_and_refusals``
+     - Per-set caps in shared mode, replacement of a thread's own line at
+       its cap, and refusals at a cap of 0 (R3)
+   * - ``train_miss_stream_one_set``
+     - A stream of misses into one set in both sharing modes, with every
+       line's presence checked against the replacement rule (F5)
    * - ``vpq_shared_pool_limit``
      - Each thread keeps its 32 entries in shared mode (R2)
    * - ``throughput_full_rate``
      - Three lookups, three writebacks and two commits per cycle
    * - ``v1_update_before_inval``, ``walk_after_allocation``
-     - An update issued 0 to 3 cycles before an ``INVAL`` of its domain, and
-       walk operations beside allocations in their set (V1)
+     - An update or allocation issued 0 to 4 cycles before an ``INVAL`` of
+       its domain, in both sharing modes, and an allocation over a line of
+       the walked domain issued one or two cycles before the walk operation
+       of its set (V1)
    * - ``v2_alloc_same_set_same_cycle``, ``v2_alloc_same_set_consecutive``
      - Both threads allocate in one set in one cycle and in consecutive
        cycles, and get different ways (V2)
    * - ``v3_partition_with_allocations_in_flight``
      - The partition clear with allocations of both threads in flight (V3)
    * - ``evict_during_lookup``
-     - A lookup of a line that the other thread evicts in the same cycle
+     - Lookups in every cycle of a line that the other thread evicts, with
+       the eviction landing in C0, C1 and C2 of a lookup, on each port
    * - ``urgent_walk_meets_urgent_update``
      - An urgent walk operation and an urgent update of one copy and bank in
        one cycle (W4)
@@ -141,6 +166,10 @@ reported but not counted.
    * - ``w1_shared_read_of_stopped_group``
      - An update shares the reads of a group that is killed or refused a VPQ
        entry (W1)
+   * - ``lookup_ports_before_checks``
+     - A lower lookup port that is killed by a flush, suppressed by a walk
+       or refused a VPQ entry still takes its read port from a higher port
+       of its thread, in both sharing modes (W1)
    * - ``w2_follower_other_outcome``, ``w2_stale_then_follower``
      - The follower rule with a different lookup outcome and after a stale
        update that names a way (W2)
@@ -148,8 +177,8 @@ reported but not counted.
      - ``INVAL`` written during and just after the sweep (W3)
    * - ``random_shared_contention``
      - Both threads in 8 sets with changing caps, invalidations and a round
-       trip through partitioned mode, with evictions, held victims and
-       refusals in every run
+       trip through partitioned mode. Each run must see evictions by both
+       threads, refusals and lines cleared by a walk
    * - ``nru_touch_then_allocations``, ``nru_touch_beside_allocation``,
        ``nru_last_bit_then_allocation``
      - Victim choices one and two cycles after an NRU touch, in the cycle of
@@ -209,17 +238,17 @@ coverage are not collected.
      - Make target
    * - Lines
      - 90%
-     - 99.6% (1,492 of 1,498)
+     - 99.6% (1,572 of 1,578)
      - ``make coverage``
    * - Branches
      - 90%
-     - 98.1% (318 of 324)
+     - 98.2% (334 of 340)
      - ``make coverage``
 
 Every exclusion is an entry of ``dv/coverage/lcovrc`` with its reason, and
 lcov applies them. There is one: the ``ifndef SYNTHESIS`` blocks, which hold
 the assertions, the shadow state that they check and the random start of the
-RAM model, none of which is in the netlist. It removes 184 lines and 54
+RAM model, none of which is in the netlist. It removes 201 lines and 58
 branches. The macro side of ``hlv_ram_1r1w`` (``ifdef HLV_MACROS``) is not
 compiled in simulation and is not measured. The script also fails when a
 figure is below its target or missing from the lcov summary.
@@ -240,9 +269,10 @@ The cover points of the test plan are ``cover property`` statements and
 covergroups in the modules of ``dv/cover``, which ``dv/cover/hlv_cover_bind.sv``
 binds into the RTL. A cover property counts once over all its instances, and
 a covergroup bin once over all its samples. There are 123 points, 36 cover
-properties and 87 covergroup bins. ``make coverage`` lists every point with
-its hits in ``build/coverage/cover_points.txt`` and fails when any point was
-never hit.
+properties and 87 covergroup bins. The bins are those of the crosses below
+and the 21 bins of the coverpoints that they cross. ``make coverage`` lists
+every point with its hits in ``build/coverage/cover_points.txt`` and fails
+when any point was never hit.
 
 ``hlv_cover_top`` reads only the ports of ``hlv_top`` and the nets between its
 units, and ``hlv_cover_alloc`` reads the ports of ``hlv_alloc`` and its NRU
@@ -378,8 +408,11 @@ one thread's lane to the other's. The point of F8 therefore covers the flop
 change that the other thread's allocation forwards, which is how that case
 now reaches an update.
 
-M2 (the size of the block for one layout run) is not a simulation case and
-has no cover point. Every other point is hit by the tests of ``make test``.
+M2 (the size of the block for one layout run) and V4 (the netlist leaving
+reset from X) are checked by ``make synth``, ``make pnr`` and ``make gls``
+and have no cover point. W1 to W4 are reached by their directed tests (see
+the Design review) and have no point of their own. Every point above is hit
+by the tests of ``make test``.
 
 Assertions
 ----------
@@ -581,15 +614,16 @@ the RTL and runs the test named in the row. The rows are deliberate test
 bugs on lines drawn with ``shuf`` by ``dv/mutants/draw.sh``, half of them in
 control logic, each with a fault from a fixed list of operators. A row counts
 as caught when its copy builds and its test fails, an assertion stop
-included. Rows whose line has gone are removed and later draws only add
-rows. The change to thread-private line copies removed the lines of eleven
-rows (two control, nine data), and eleven new rows (one control, ten data)
-were drawn in their place, so that the table keeps 15 rows of each kind.
+included. Rows whose line has gone are removed, and later draws only add
+rows with new ids (M31 to M45). Fifteen rows have left the table, eleven of
+them (two control, nine data) with the change to thread-private line
+copies, and the rows drawn in their place keep 15 rows of each kind.
 ``dv/mutants/waivers.tsv`` gives the reason for each waived survivor.
 
 Not covered
 -----------
 
-Expression and toggle coverage are not collected. The isolation proof works at ``hlv_lookup`` and ``hlv_conf``, not at ``hlv_top``, and no
-proof runs at the default size. The known-issues list of the README names
-every check that is missing or unmet.
+Expression and toggle coverage are not collected. The isolation proof works
+at ``hlv_lookup`` with ``hlv_conf`` and ``hlv_alloc``, not at ``hlv_top``,
+and no proof runs at the default size. The known-issues list of the README
+names every check that is missing or unmet.
