@@ -210,7 +210,7 @@ module tb_trace;
   longint unsigned window_wb = 0;
   longint unsigned window_lookups = 0;
   bit record_thread0 = 1'b0;
-  logic [3:0] thread0_outcomes[$];
+  logic [3:0] thread0_outcomes[int unsigned];
 
   // Register map from the software header
   logic [ApbAddrBits-1:0] reg_id;
@@ -446,7 +446,9 @@ module tb_trace;
           continue;
         end
         tally[thread].lookups++;
-        if (record_thread0 && thread == 0) thread0_outcomes.push_back({rsp.predicted, rsp.reason});
+        if (record_thread0 && thread == 0) begin
+          thread0_outcomes[rob[thread][slot].index] = {rsp.predicted, rsp.reason};
+        end
         if (rsp.predicted != (rsp.reason == ReasonPredicted)) begin
           check_fail($sformatf(
                      "port %0d: predicted %0d with reason %0d", port, rsp.predicted, rsp.reason));
@@ -950,7 +952,7 @@ module tb_trace;
   task automatic run_isolation();
     longint unsigned alone[NumThreads][NumCounters];
     longint unsigned beside[NumThreads][NumCounters];
-    logic [3:0] alone_outcomes[$];
+    logic [3:0] alone_outcomes[int unsigned];
     real coverage[2];
     real accuracy[2];
     bit measured;
@@ -989,8 +991,11 @@ module tb_trace;
                  thread0_outcomes.size()
                  ));
     end
-    for (int i = 0; i < alone_outcomes.size() && i < thread0_outcomes.size(); i++) begin
-      if (alone_outcomes[i] != thread0_outcomes[i]) differing++;
+    // Match the responses by trace position, because ports rotate with the cycle
+    foreach (alone_outcomes[index]) begin
+      if (!thread0_outcomes.exists(index) || alone_outcomes[index] != thread0_outcomes[index]) begin
+        differing++;
+      end
     end
 
     coverage[0] = 100.0 * ratio(alone[0][CntPredictions], alone[0][CntLookups]);
