@@ -43,12 +43,12 @@ export PLACE_DENSITY ?= 0.55
 # Space the unit pins one track apart, because the unit interfaces are wide
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Give four units more room
-# At 40% hlv_train_lane and hlv_train_walk have more ports than pin slots,
-# hlv_lookup leaves global routing congested, and the macros of hlv_table need
-# the space of their channels. At 20% hlv_train_walk, which has 2,280 ports and
-# few cells, still leaves two spacing violations between its pins.
-ifneq ($(filter $(DESIGN_NAME),hlv_train_lane hlv_table),)
+# Give three units more room
+# At 40% hlv_train_lane and hlv_train_walk have more ports than pin slots, and
+# hlv_lookup leaves global routing congested. At 20% hlv_train_walk, which has
+# 2,280 ports and few cells, still leaves two spacing violations between its
+# pins.
+ifeq ($(DESIGN_NAME),hlv_train_lane)
 export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),hlv_train_walk)
@@ -59,11 +59,26 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
-# Open channels between the register-file macros
-# The platform cuts the rows 2 um around every macro, so macros 4 um apart left
-# the repeaters of wires that cross the array no legal site.
+# Place the register-file macros of hlv_table in groups of four
+# The table has no flops, so every input goes straight to a macro pin and its
+# hold check is against the macro clock latency. Each group of four faces a pin
+# channel and a row gap where its eight clock pins meet. The platform cuts the
+# rows 1 um around every macro, so the channels keep rows for the clock leaf
+# and the repeaters of wires that cross the array. At 35% the core leaves a
+# ring of about 15 um around the array for the port buffers.
 ifeq ($(DESIGN_NAME),hlv_table)
-export MACRO_PLACE_HALO = 4 2
+export CORE_UTILIZATION = 35
+export MACRO_PLACEMENT_TCL = $(HLV_ROOT)/syn/hlv_table_macros.tcl
 export MACRO_ROWS_HALO_X = 1
 export MACRO_ROWS_HALO_Y = 1
+export IO_CONSTRAINTS = $(HLV_ROOT)/syn/hlv_table_io.tcl
+export PRE_CTS_TCL = $(HLV_ROOT)/syn/hlv_table_cts.tcl
+
+# Repair hold after the clock tree in a hook of its own
+# Every input needs a delay chain about as long as the macro clock latency,
+# more buffers than the flow's own repair may insert. The 20 ps margin covers
+# the change from placement to routing parasitics.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(HLV_ROOT)/syn/hlv_table_hold.tcl
+export HOLD_SLACK_MARGIN = 20
 endif

@@ -130,7 +130,13 @@ foreach corner {WC BC} {
 }
 
 # Check that the reset is timed
-foreach corner {WC BC} {
+# hlv_table holds no flops and has no reset input, so it has no reset path
+set reset_corners {WC BC}
+if {[llength [get_ports -quiet rst_ni]] == 0} {
+  figure "rst_ni recovery and removal" "no reset input"
+  set reset_corners {}
+}
+foreach corner $reset_corners {
   foreach {min_max check} {max recovery min removal} {
     set ends [find_timing_paths -from [get_ports rst_ni] -path_delay $min_max \
                 -corner $corner -group_path_count 1]
