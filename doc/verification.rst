@@ -160,6 +160,25 @@ reported but not counted.
      - Both threads allocate in one set one cycle after both touched it,
        with either thread as the favourite, in shared mode and within the
        halves of partitioned mode, where the favourite passes as well
+   * - ``visible_update_partitioned``, ``visible_update_shared``
+     - A line of each thread is looked up in every cycle around its
+       allocation, the update that brings its counter to the threshold and
+       the update that replaces its value, so that each write lands in C0, C1
+       and C2 of a lookup. A lookup must see the new line from the cycle
+       before its write and the new counters from the write cycle (see
+       "Visibility of training" in ``doc/interface.rst``). In shared mode
+       thread 1's line is in way 2.
+   * - ``visible_three_lookups_partitioned``,
+       ``visible_three_lookups_shared``
+     - The same updates with three lookups of the line in every cycle. In
+       shared mode thread 0's line is in way 2.
+   * - ``visible_other_line_partitioned``, ``visible_other_line_shared``
+     - Writes to the same way of the neighbouring set of the bank, to the
+       other way of the line's half and to the other half of the set
+       (the thread's own line in shared mode, the other thread's in
+       partitioned mode) land in C0, C1 and C2 of lookups of a predicted
+       line, which must not change. The new lines must be seen from the
+       cycle before their write.
 
 The VPQ testbench (``dv/unit/vpq``) checks admission, flushes with wrapping ROB
 ids, writeback and commit checks and mispredict ranking against its own model,

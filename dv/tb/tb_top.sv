@@ -306,6 +306,7 @@ module tb_top;
   `include "hlv_tests_order.svh"
   `include "hlv_tests_reads.svh"
   `include "hlv_tests_nru.svh"
+  `include "hlv_tests_visible.svh"
 
   // Test selection
   initial begin
