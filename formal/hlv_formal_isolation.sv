@@ -21,7 +21,9 @@ module hlv_formal_isolation
     input hlv_lane_value_read_t [NumLanes-1:0] lane_value_read_i,
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_free_i,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
-    input hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_i,
+    input hlv_line_write_t [NumReadCopies-1:0] line_write_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] line_meta_en_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0] line_value_en_i,
     input hlv_line_change_t [NumLanes-1:0] line_change_i,
     input logic partition_clear_i,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0][NumLookupPorts-1:0] counter_rd_data_i,
@@ -84,7 +86,9 @@ module hlv_formal_isolation
       .value_rd_en_o    (value_rd_en),
       .value_rd_row_o   (value_rd_row),
       .value_rd_data_i  (value_rd_data_i),
-      .table_write_i    (table_write_i),
+      .line_write_i     (line_write_i),
+      .line_meta_en_i   (line_meta_en_i),
+      .line_value_en_i  (line_value_en_i),
       .flags_set_o      (flags_set),
       .flags_i          (flags),
       .conf_req_o       (conf_req),
@@ -167,16 +171,7 @@ module hlv_formal_isolation
 
   // Constrain the training unit and the VPQ as the line uniqueness and VPQ
   // proofs show of them
-  logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_written;
-  logic [NumReadCopies-1:0][NumHalfBanks-1:0] values_written;
-
   always_comb begin
-    for (int copy = 0; copy < NumReadCopies; copy++) begin
-      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-        meta_written[copy][half_bank]   = table_write_i[copy][half_bank].meta_en;
-        values_written[copy][half_bank] = table_write_i[copy][half_bank].value_en;
-      end
-    end
     if (rst_ni) begin
       for (int lane = 0; lane < NumThreads; lane++) begin
         assume (!lane_req_i[lane].valid || lane_req_i[lane].copy == 1'(lane));
@@ -191,16 +186,6 @@ module hlv_formal_isolation
       assume (!lane_value_read_i[WalkLane].valid);
       for (int port = 0; port < NumLookupPorts; port++) begin
         assume (!vpq_grant_i[port] || vpq_alloc[port].valid);
-      end
-      for (int copy = 0; copy < NumReadCopies; copy++) begin
-        assume (at_most_one(16'(meta_written[copy])));
-        assume (at_most_one(16'(values_written[copy])));
-        for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-          assume (table_write_i[copy][half_bank].row == table_write_i[copy][0].row &&
-                  table_write_i[copy][half_bank].meta == table_write_i[copy][half_bank%2].meta &&
-                  table_write_i[copy][half_bank].value_way == table_write_i[copy][0].value_way &&
-                  table_write_i[copy][half_bank].values == table_write_i[copy][0].values);
-        end
       end
     end
   end
@@ -223,10 +208,9 @@ module hlv_formal_isolation
     for (int copy = 0; copy < NumReadCopies; copy++) begin
       for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
         for (int way = 0; way < WaysPerHalf; way++) begin
-          if (table_write_i[copy][half_bank].meta_en[way] &&
-              {row_t'(table_write_i[copy][half_bank].row), bank_t'(half_bank / 2)} == watch_set_q) begin
-            line_id_d[copy][(half_bank%2)*WaysPerHalf+way] =
-                hlv_line_id(table_write_i[copy][half_bank].meta[way]);
+          if (line_meta_en_i[copy][half_bank][way] &&
+              {row_t'(line_write_i[copy].row), bank_t'(half_bank / 2)} == watch_set_q) begin
+            line_id_d[copy][(half_bank%2)*WaysPerHalf+way] = hlv_line_id(line_write_i[copy].meta);
           end
         end
       end
@@ -255,8 +239,8 @@ module hlv_formal_isolation
       for (int copy = 0; copy < NumReadCopies; copy++) begin
         for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
           for (int way = 0; way < WaysPerHalf; way++) begin
-            collide_q[copy][half_bank][way] <= table_write_i[copy][half_bank].meta_en[way] &&
-                row_t'(table_write_i[copy][half_bank].row) == meta_rd_row[copy][half_bank];
+            collide_q[copy][half_bank][way] <= line_meta_en_i[copy][half_bank][way] &&
+                row_t'(line_write_i[copy].row) == meta_rd_row[copy][half_bank];
           end
         end
       end
@@ -371,19 +355,19 @@ module hlv_formal_isolation
       bank_c1 = bank_t'(set_c1_q);
       row_c1  = row_t'(set_c1_q >> BankBits);
       for (int way = 0; way < NumWays; way++) begin
-        hlv_hb_write_t write;
+        hlv_line_write_t write;
         hlv_line_id_t id;
         logic [BankBits:0] half_bank;
         half_bank = {bank_c1, 1'(way >> 1)};
-        write = table_write_i[thread_c1_q][half_bank];
+        write = line_write_i[thread_c1_q];
         id = line_id_d[thread_c1_q][way];
         own_line_c1[way] = read_c1_q[way>>1] && u_alloc.valid_d[watch_set_q][way] &&
             u_alloc.owner_d[watch_set_q][way] == thread_c1_q && id.domain == domain_c1_q &&
             id.tag == tag_c1_q;
         value_read_c1[way] = value_rd_en[thread_c1_q][half_bank] &&
             value_rd_row[thread_c1_q][half_bank] == {row_c1, 1'(way & 1)};
-        value_forward_c1[way] = write.value_en && row_t'(write.row) == row_c1 &&
-            write.value_way == 1'(way & 1);
+        value_forward_c1[way] = line_value_en_i[thread_c1_q][half_bank] &&
+            row_t'(write.row) == row_c1 && write.value_way == 1'(way & 1);
         value_forward_data_c1[way] = write.values;
       end
     end

@@ -15,7 +15,10 @@ module hlv_lookup
     input lookup_req_t [NumLookupPorts-1:0] lookup_req_i,
     output lookup_rsp_t [NumLookupPorts-1:0] lookup_rsp_o,
     input flush_req_t [NumThreads-1:0] flush_req_i,
+    // The occupancy caps are for allocation only and not read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input hlv_mode_t mode_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic init_busy_i,
     input logic [NumDomains-1:0] suppress_i,
     output hlv_vpq_alloc_t [NumLookupPorts-1:0] vpq_alloc_o,
@@ -32,7 +35,9 @@ module hlv_lookup
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_en_o,
     output logic [NumReadCopies-1:0][NumHalfBanks-1:0][RowBits:0] value_rd_row_o,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
-    input hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_i,
+    input hlv_line_write_t [NumReadCopies-1:0] line_write_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] line_meta_en_i,
+    input logic [NumReadCopies-1:0][NumHalfBanks-1:0] line_value_en_i,
     output logic [NumLookupPorts-1:0][MaxSetBits-1:0] flags_set_o,
     input hlv_line_flags_t [NumLookupPorts-1:0] flags_i,
     output hlv_conf_req_t [NumLookupPorts-1:0] conf_req_o,
@@ -49,20 +54,6 @@ module hlv_lookup
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [RowBits-1:0] row_t;
   typedef logic [HalfBankBits-1:0] half_bank_t;
-
-  // Line write of one copy in one cycle. Only the copy's own lane writes it,
-  // one line at a time, so one way and one value row describe the write.
-  typedef struct packed {
-    logic meta_en;
-    half_bank_t meta_half_bank;
-    logic meta_way;
-    row_t meta_row;
-    hlv_meta_t meta;
-    logic value_en;
-    half_bank_t value_half_bank;
-    logic value_way;
-    row_t value_row;
-  } copy_write_t;
 
   // Lookup fields carried from C0 to C1
   typedef struct packed {
@@ -94,12 +85,6 @@ module hlv_lookup
     logic granted;
     hlv_reason_e reason;
   } stage_ctrl_t;
-
-  // The occupancy caps are for allocation only and not read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_caps;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_caps = ^mode_i.cap;
 
   // C0: hash, kill and admission
 
@@ -203,55 +188,27 @@ module hlv_lookup
     end
   end
 
-  // Own lane writes of each copy
+  // Own lane writes of each copy, held for the lookups one stage behind. The
+  // values are needed only when a C1 write meets the value read of its row.
+  logic        [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] write_meta_en_q;
+  row_t        [NumReadCopies-1:0]                                    write_row_q;
+  hlv_meta_t   [NumReadCopies-1:0]                                    write_meta_q;
+  hlv_values_t [NumReadCopies-1:0]                                    write_values_q;
 
-  copy_write_t [NumReadCopies-1:0] copy_write;
-  hlv_values_t [NumReadCopies-1:0] copy_values;
-  copy_write_t [NumReadCopies-1:0] copy_write_q;
-  hlv_values_t [NumReadCopies-1:0] copy_values_q;
-
-  // Locate the line of each copy's write. Its row, its values and the meta
-  // words of each half are the same on every half-bank of the copy, so only
-  // the enables are searched.
-  always_comb begin
-    for (int unsigned c = 0; c < NumReadCopies; c++) begin
-      hlv_meta_t [WaysPerHalf-1:0] meta_pair;
-
-      copy_write[c] = '0;
-      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        if (|table_write_i[c][hb].meta_en) begin
-          copy_write[c].meta_en = 1'b1;
-          copy_write[c].meta_half_bank |= half_bank_t'(hb);
-          copy_write[c].meta_way |= table_write_i[c][hb].meta_en[1];
-        end
-        if (table_write_i[c][hb].value_en) begin
-          copy_write[c].value_en = 1'b1;
-          copy_write[c].value_half_bank |= half_bank_t'(hb);
-        end
-      end
-      meta_pair = table_write_i[c][copy_write[c].meta_half_bank[0]].meta;
-      copy_write[c].meta_row = row_t'(table_write_i[c][0].row);
-      copy_write[c].meta = meta_pair[copy_write[c].meta_way];
-      copy_write[c].value_row = row_t'(table_write_i[c][0].row);
-      copy_write[c].value_way = table_write_i[c][0].value_way;
-      copy_values[c] = table_write_i[c][0].values;
-    end
-  end
-
-  // Hold the writes for the lookups one stage behind. The values are needed
-  // only when a C1 write meets the value read of its row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_write_q <= '0;
+      write_meta_en_q <= '0;
     end else begin
-      copy_write_q <= copy_write;
+      write_meta_en_q <= line_meta_en_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumReadCopies; c++) begin
-      if (copy_write[c].value_en) begin
-        copy_values_q[c] <= copy_values[c];
+      write_row_q[c]  <= row_t'(line_write_i[c].row);
+      write_meta_q[c] <= line_write_i[c].meta;
+      if (|line_value_en_i[c]) begin
+        write_values_q[c] <= line_write_i[c].values;
       end
     end
   end
@@ -299,56 +256,81 @@ module hlv_lookup
     logic [TagBits-1:0] tag;
   } line_key_t;
 
-  bank_t       [NumLookupPorts-1:0]              bank_c1;
-  row_t        [NumLookupPorts-1:0]              row_c1;
-  copy_write_t [NumLookupPorts-1:0]              write_c0_c1;
-  copy_write_t [NumLookupPorts-1:0]              write_c1;
-  hlv_meta_t   [NumLookupPorts-1:0][NumWays-1:0] array_meta_c1;
-  logic        [NumLookupPorts-1:0][NumWays-1:0] fwd_c0_c1;
-  logic        [NumLookupPorts-1:0][NumWays-1:0] fwd_c1;
-  line_key_t   [NumLookupPorts-1:0][NumWays-1:0] key_c1;
-  logic        [NumLookupPorts-1:0][NumWays-1:0] match_c1;
-  logic        [NumLookupPorts-1:0]              hit_c1;
-  logic        [NumLookupPorts-1:0][WayBits-1:0] hit_way_c1;
-  half_bank_t  [NumLookupPorts-1:0]              hit_half_bank_c1;
-  hlv_meta_t   [NumLookupPorts-1:0]              hit_meta_c1;
-  logic        [NumLookupPorts-1:0]              value_fwd_c1;
-  logic        [NumLookupPorts-1:0]              kill_c1;
+  bank_t      [NumLookupPorts-1:0]                    bank_c1;
+  row_t       [NumLookupPorts-1:0]                    row_c1;
+  line_key_t  [NumLookupPorts-1:0]                    key_c1;
+  logic       [NumLookupPorts-1:0][NumReadCopies-1:0] copy_key_equal_c1;
+  logic       [NumLookupPorts-1:0]                    write_c0_key_equal_c1;
+  logic       [NumLookupPorts-1:0]                    write_c1_key_equal_c1;
+  hlv_meta_t  [NumLookupPorts-1:0][      NumWays-1:0] array_meta_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] array_key_equal_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] fwd_c0_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] fwd_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] value_write_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] key_equal_c1;
+  hlv_meta_t  [NumLookupPorts-1:0][      NumWays-1:0] way_meta_c1;
+  logic       [NumLookupPorts-1:0][      NumWays-1:0] match_c1;
+  logic       [NumLookupPorts-1:0]                    hit_c1;
+  logic       [NumLookupPorts-1:0][      WayBits-1:0] hit_way_c1;
+  half_bank_t [NumLookupPorts-1:0]                    hit_half_bank_c1;
+  hlv_meta_t  [NumLookupPorts-1:0]                    hit_meta_c1;
+  logic       [NumLookupPorts-1:0]                    value_fwd_c1;
+  logic       [NumLookupPorts-1:0]                    kill_c1;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLookupPorts; p++) begin
       bank_c1[p] = data_c1_q[p].set[BankBits-1:0];
       row_c1[p] = data_c1_q[p].set[SetBits-1:BankBits];
+      key_c1[p] = {data_c1_q[p].domain, data_c1_q[p].tag};
       flags_set_o[p] = MaxSetBits'(data_c1_q[p].set);
-      write_c0_c1[p] = copy_write_q[data_c1_q[p].thread];
-      write_c1[p] = copy_write[data_c1_q[p].thread];
+
+      // Compare the C1 write of every copy at the inputs, then keep the own
+      // copy's result. The write arrives late, so no select of its data may
+      // come ahead of the compare.
+      for (int unsigned c = 0; c < NumReadCopies; c++) begin
+        copy_key_equal_c1[p][c] =
+            {line_write_i[c].meta.domain, line_write_i[c].meta.tag} == key_c1[p];
+      end
+      write_c1_key_equal_c1[p] = copy_key_equal_c1[p][data_c1_q[p].thread];
+      write_c0_key_equal_c1[p] = {
+        write_meta_q[data_c1_q[p].thread].domain, write_meta_q[data_c1_q[p].thread].tag
+      } == key_c1[p];
 
       hit_way_c1[p] = '0;
       for (int unsigned way = 0; way < NumWays; way++) begin
-        // Find the own lane's writes of C0 and C1 to this way
-        array_meta_c1[p][way] = meta_rd_data_i[data_c1_q[p].thread][{
-          bank_c1[p], 1'(way>>1)
-        }][way&1];
-        fwd_c0_c1[p][way] = write_c0_c1[p].meta_en &&
-            write_c0_c1[p].meta_half_bank == {bank_c1[p], 1'(way >> 1)} &&
-            write_c0_c1[p].meta_way == 1'(way & 1) && write_c0_c1[p].meta_row == row_c1[p];
-        fwd_c1[p][way] = write_c1[p].meta_en &&
-            write_c1[p].meta_half_bank == {bank_c1[p], 1'(way >> 1)} &&
-            write_c1[p].meta_way == 1'(way & 1) && write_c1[p].meta_row == row_c1[p];
+        logic thread;
+        half_bank_t half_bank;
+        thread = data_c1_q[p].thread;
+        half_bank = {bank_c1[p], 1'(way >> 1)};
 
-        // Take domain and tag from the array, then the C0 write, then the C1 write
-        key_c1[p][way] = {array_meta_c1[p][way].domain, array_meta_c1[p][way].tag};
+        // Find the own lane's writes of C0 and C1 to this way
+        array_meta_c1[p][way] = meta_rd_data_i[thread][half_bank][way&1];
+        fwd_c0_c1[p][way] = write_meta_en_q[thread][half_bank][way&1] &&
+            write_row_q[thread] == row_c1[p];
+        fwd_c1[p][way] = line_meta_en_i[thread][half_bank][way&1] &&
+            row_t'(line_write_i[thread].row) == row_c1[p];
+        value_write_c1[p][way] = line_value_en_i[thread][half_bank] &&
+            line_write_i[thread].value_way == 1'(way & 1) &&
+            row_t'(line_write_i[thread].row) == row_c1[p];
+
+        // Take the key compare and the snapshot candidate from the array, then
+        // the C0 write, then the C1 write, chosen by the address compares only
+        array_key_equal_c1[p][way] =
+            {array_meta_c1[p][way].domain, array_meta_c1[p][way].tag} == key_c1[p];
+        key_equal_c1[p][way] = array_key_equal_c1[p][way];
+        way_meta_c1[p][way] = array_meta_c1[p][way];
         if (fwd_c0_c1[p][way]) begin
-          key_c1[p][way] = {write_c0_c1[p].meta.domain, write_c0_c1[p].meta.tag};
+          key_equal_c1[p][way] = write_c0_key_equal_c1[p];
+          way_meta_c1[p][way]  = write_meta_q[thread];
         end
         if (fwd_c1[p][way]) begin
-          key_c1[p][way] = {write_c1[p].meta.domain, write_c1[p].meta.tag};
+          key_equal_c1[p][way] = write_c1_key_equal_c1[p];
+          way_meta_c1[p][way]  = line_write_i[thread].meta;
         end
 
         // Match the flops, then domain and tag, in the ways read
         match_c1[p][way] = data_c1_q[p].halves[way>>1] && flags_i[p].valid[way] &&
-            flags_i[p].owner[way] == data_c1_q[p].thread &&
-            key_c1[p][way].domain == data_c1_q[p].domain && key_c1[p][way].tag == data_c1_q[p].tag;
+            flags_i[p].owner[way] == thread && key_equal_c1[p][way];
         if (match_c1[p][way]) begin
           hit_way_c1[p] |= WayBits'(way);
         end
@@ -356,18 +338,15 @@ module hlv_lookup
       hit_c1[p] = ctrl_c1_q[p].granted && (|match_c1[p]);
       hit_half_bank_c1[p] = {bank_c1[p], hit_way_c1[p][1]};
 
-      // Build the snapshot of the hit way only
-      hit_meta_c1[p] = array_meta_c1[p][hit_way_c1[p]];
-      if (|(fwd_c0_c1[p] & match_c1[p])) begin
-        hit_meta_c1[p] = write_c0_c1[p].meta;
-      end
-      if (|(fwd_c1[p] & match_c1[p])) begin
-        hit_meta_c1[p] = write_c1[p].meta;
+      // Build the snapshot of the hit way only. The match is at most one-hot,
+      // so an AND-OR over the ways keeps the encoded hit way off this path.
+      hit_meta_c1[p] = '0;
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        hit_meta_c1[p] |= way_meta_c1[p][way] & {$bits(hlv_meta_t) {match_c1[p][way]}};
       end
 
       // Flag a C1 value write of the hit row
-      value_fwd_c1[p] = write_c1[p].value_en && write_c1[p].value_half_bank == hit_half_bank_c1[p] &&
-          write_c1[p].value_way == hit_way_c1[p][0] && write_c1[p].value_row == row_c1[p];
+      value_fwd_c1[p] = |(match_c1[p] & value_write_c1[p]);
 
       // Kill on a flush of the lookup's thread
       kill_c1[p] = flush_req_i[data_c1_q[p].thread].valid &&
@@ -460,7 +439,7 @@ module hlv_lookup
       // that met the read, then the winning slot, which comes last
       row_c2[p] = value_rd_data_i[data_c2_q[p].thread][data_c2_q[p].half_bank];
       if (value_fwd_c2_q[p]) begin
-        row_c2[p] = copy_values_q[data_c2_q[p].thread];
+        row_c2[p] = write_values_q[data_c2_q[p].thread];
       end
       value_c2[p] = predicted_c2[p] ? row_c2[p][conf_slot_i[p]] : '0;
 
@@ -592,11 +571,9 @@ module hlv_lookup
     end
   end
 
-  // Count the requesters of every value port, and the lines each copy takes
+  // Count the requesters of every value port
   logic value_port_twice;
   logic [NumReadCopies-1:0][NumHalfBanks-1:0] value_claimed;
-  logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_written;
-  logic [NumReadCopies-1:0][NumHalfBanks-1:0] values_written;
 
   always_comb begin
     value_port_twice = 1'b0;
@@ -613,12 +590,6 @@ module hlv_lookup
         value_claimed[lane][{lane_bank_q[lane], lane_value_read_i[lane].half}] = 1'b1;
       end
     end
-    for (int unsigned c = 0; c < NumReadCopies; c++) begin
-      for (int unsigned hb = 0; hb < NumHalfBanks; hb++) begin
-        meta_written[c][hb]   = table_write_i[c][hb].meta_en;
-        values_written[c][hb] = table_write_i[c][hb].value_en;
-      end
-    end
   end
 
   a_value_port_once :
@@ -627,23 +598,13 @@ module hlv_lookup
   a_walk_no_value_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_value_read_i[WalkLane].valid);
 
+  // A copy's lane writes one line per cycle, so one record describes it
   for (genvar c = 0; c < NumReadCopies; c++) begin : g_copy_assert
-    // The reduction of a copy's writes holds only for one line per cycle
     a_copy_one_meta_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(meta_written[c]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(line_meta_en_i[c]));
 
     a_copy_one_value_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(values_written[c]));
-
-    // The write data of a copy is common to its half-banks
-    for (genvar hb = 0; hb < NumHalfBanks; hb++) begin : g_half_bank
-      a_write_data_common :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          table_write_i[c][hb].row == table_write_i[c][0].row &&
-          table_write_i[c][hb].meta == table_write_i[c][hb%2].meta &&
-          table_write_i[c][hb].value_way == table_write_i[c][0].value_way &&
-          table_write_i[c][hb].values == table_write_i[c][0].values);
-    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(line_value_en_i[c]));
   end
 
   for (genvar lane = 0; lane < NumThreads; lane++) begin : g_lane_assert

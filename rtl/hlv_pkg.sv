@@ -316,6 +316,14 @@ package hlv_pkg;
     hlv_values_t values;
   } hlv_hb_write_t;
 
+  // Line write of one copy, common to all its half-banks
+  typedef struct packed {
+    logic [MaxRowBits-1:0] row;
+    hlv_meta_t meta;
+    logic value_way;
+    hlv_values_t values;
+  } hlv_line_write_t;
+
   // Write of one counter array row, the same into every copy
   typedef struct packed {
     logic en;

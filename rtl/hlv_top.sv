@@ -106,7 +106,9 @@ module hlv_top
 
   // Table writes, copy T from lane T only, and the lookups' copy of them
   hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write;
-  hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_write;
+  hlv_line_write_t [NumReadCopies-1:0] lookup_write;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] lookup_meta_en;
+  logic [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_value_en;
 
   // Line flops
   logic [NumLookupPorts-1:0][MaxSetBits-1:0] lookup_flags_set;
@@ -222,7 +224,9 @@ module hlv_top
       .value_rd_en_o    (value_rd_en),
       .value_rd_row_o   (value_rd_row),
       .value_rd_data_i  (value_rd_data),
-      .table_write_i    (lookup_write),
+      .line_write_i     (lookup_write),
+      .line_meta_en_i   (lookup_meta_en),
+      .line_value_en_i  (lookup_value_en),
       .flags_set_o      (lookup_flags_set),
       .flags_i          (lookup_flags),
       .conf_req_o       (conf_req),
@@ -299,6 +303,8 @@ module hlv_top
       .value_rd_data_i  (value_rd_data),
       .table_write_o    (table_write),
       .lookup_write_o   (lookup_write),
+      .lookup_meta_en_o (lookup_meta_en),
+      .lookup_value_en_o(lookup_value_en),
       .counter_rd_en_o  (train_counter_rd_en),
       .counter_rd_row_o (train_counter_rd_row),
       .counter_rd_data_i(train_counter_rd_data),

@@ -26,7 +26,9 @@ module hlv_train
     input hlv_meta_t [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] meta_rd_data_i,
     input hlv_values_t [NumReadCopies-1:0][NumHalfBanks-1:0] value_rd_data_i,
     output hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] table_write_o,
-    output hlv_hb_write_t [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_write_o,
+    output hlv_line_write_t [NumReadCopies-1:0] lookup_write_o,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0][WaysPerHalf-1:0] lookup_meta_en_o,
+    output logic [NumReadCopies-1:0][NumHalfBanks-1:0] lookup_value_en_o,
     output logic [NumThreads-1:0][NumSlots-1:0] counter_rd_en_o,
     output logic [NumThreads-1:0][NumSlots-1:0][CounterRowBits-1:0] counter_rd_row_o,
     input hlv_counter_row_t [NumThreads-1:0][NumSlots-1:0] counter_rd_data_i,
@@ -52,7 +54,6 @@ module hlv_train
   // Row and way of each half-bank's last write
   typedef logic [NumHalfBanks-1:0][RowBits-1:0] half_bank_rows_t;
   typedef logic [NumHalfBanks-1:0] half_bank_bits_t;
-  typedef logic [NumHalfBanks-1:0][WaysPerHalf-1:0] half_bank_meta_en_t;
 
   // Queue heads
   logic                   [  NumThreads-1:0]      queue_request;
@@ -74,8 +75,6 @@ module hlv_train
   half_bank_bits_t        [  NumThreads-1:0]      table_way;
 
   // Lookups' copy of each lane's write
-  half_bank_meta_en_t     [  NumThreads-1:0]      lookup_meta_en;
-  half_bank_bits_t        [  NumThreads-1:0]      lookup_value_en;
   hlv_train_lookup_line_t [  NumThreads-1:0]      lookup_line;
 
   // Lane results
@@ -153,8 +152,8 @@ module hlv_train
         .landing_forward_o(landing_forward[thread]),
         .table_row_o      (table_row[thread]),
         .table_way_o      (table_way[thread]),
-        .lookup_meta_en_o (lookup_meta_en[thread]),
-        .lookup_value_en_o(lookup_value_en[thread]),
+        .lookup_meta_en_o (lookup_meta_en_o[thread]),
+        .lookup_value_en_o(lookup_value_en_o[thread]),
         .lookup_line_o    (lookup_line[thread]),
         .landed_meta_o    (landed_meta[thread]),
         .line_change_o    (line_change_o[thread]),
@@ -254,17 +253,14 @@ module hlv_train
     end
   end
 
-  // Hand each lane's copy of its write to the lookups, with the values of the table write
+  // Hand each lane's copy of its write to the lookups once per copy, with the
+  // values of the table write. The lane drives the half-bank enables.
   always_comb begin
     for (int copy = 0; copy < NumReadCopies; copy++) begin
-      for (int half_bank = 0; half_bank < NumHalfBanks; half_bank++) begin
-        lookup_write_o[copy][half_bank].meta_en = lookup_meta_en[copy][half_bank];
-        lookup_write_o[copy][half_bank].row = lookup_line[copy].row;
-        lookup_write_o[copy][half_bank].meta = {WaysPerHalf{lookup_line[copy].meta}};
-        lookup_write_o[copy][half_bank].value_en = lookup_value_en[copy][half_bank];
-        lookup_write_o[copy][half_bank].value_way = lookup_line[copy].way;
-        lookup_write_o[copy][half_bank].values = landing_value[copy].values;
-      end
+      lookup_write_o[copy].row = lookup_line[copy].row;
+      lookup_write_o[copy].meta = lookup_line[copy].meta;
+      lookup_write_o[copy].value_way = lookup_line[copy].way;
+      lookup_write_o[copy].values = landing_value[copy].values;
     end
   end
 
@@ -327,20 +323,20 @@ module hlv_train
       // The lookups' copy of the write agrees with the table write
       a_lookup_write_enables :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          lookup_write_o[copy][half_bank].meta_en == table_write_o[copy][half_bank].meta_en &&
-          lookup_write_o[copy][half_bank].value_en == table_write_o[copy][half_bank].value_en);
+          lookup_meta_en_o[copy][half_bank] == table_write_o[copy][half_bank].meta_en &&
+          lookup_value_en_o[copy][half_bank] == table_write_o[copy][half_bank].value_en);
 
       a_lookup_write_meta :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           table_write_o[copy][half_bank].meta_en != '0 |->
-          lookup_write_o[copy][half_bank].row == table_write_o[copy][half_bank].row &&
-          lookup_write_o[copy][half_bank].meta == table_write_o[copy][half_bank].meta);
+          lookup_write_o[copy].row == table_write_o[copy][half_bank].row &&
+          table_write_o[copy][half_bank].meta == {WaysPerHalf{lookup_write_o[copy].meta}});
 
       a_lookup_write_values :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           table_write_o[copy][half_bank].value_en |->
-          lookup_write_o[copy][half_bank].value_way == table_write_o[copy][half_bank].value_way &&
-          lookup_write_o[copy][half_bank].values == table_write_o[copy][half_bank].values);
+          lookup_write_o[copy].value_way == table_write_o[copy][half_bank].value_way &&
+          lookup_write_o[copy].values == table_write_o[copy][half_bank].values);
 
       a_value_write_has_meta :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
