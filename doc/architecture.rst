@@ -174,8 +174,13 @@ request), C1 or C2 (no result write, no response) by the squash compare of
 ``hlv_pkg``.
 
 The lookups see each lane's write through a copy of its S3 registers
-(``lookup_write_o`` of ``hlv_train``), with the enable of every half-bank
-decoded in S2, and never through the registers that drive ``table_write_o``.
+(``lookup_write_o`` of ``hlv_train``), and never through the registers that
+drive ``table_write_o``. The copy is one line record per read copy (row, meta
+word, value way and values), with the meta enable of every half-bank and way
+and the value enable of every half-bank decoded in S2. Each lookup compares
+the domain and tag of the C1 write of both copies at the inputs, beside its
+address compares, so that the late write data passes one compare before the
+match.
 In the table write, each half-bank gets the row and way of its own last
 write, from registers loaded only by a write to that half-bank, so that each
 address net reaches the macros of one half-bank only.

@@ -511,12 +511,11 @@ shows are listed at the end of this section.
        value of that line's row, read on the right port or forwarded from
        the write of C1.
      - At most one line per thread, domain and tag in a set
-       (``lines_induction``). Table writes, flop changes, lane requests and
-       counters are free, within the limits of ``hlv_train``: one line
-       write per copy per cycle, with its row and data common to the
-       copy's half-banks, and value reads only after a granted read of
-       that half (``lines_induction``). VPQ grants go to requests only
-       (``vpq_pdr``).
+       (``lines_induction``). Lane writes (one line record per copy with
+       free half-bank and way enables), flop changes, lane requests and
+       counters are free, within the limits of ``hlv_train``: value reads
+       only after a granted read of that half (``lines_induction``). VPQ
+       grants go to requests only (``vpq_pdr``).
    * - ``lines_induction``
      - k-induction, depth 8
      - ``hlv_train`` with ``hlv_alloc``: a thread never holds two valid
@@ -634,9 +633,11 @@ bugs on lines drawn with ``shuf`` by ``dv/mutants/draw.sh``, half of them in
 control logic, each with a fault from a fixed list of operators. A row counts
 as caught when its copy builds and its test fails, an assertion stop
 included. Rows whose line has gone are removed, and later draws only add
-rows with new ids (M31 to M45). Fifteen rows have left the table, eleven of
+rows with new ids (M31 to M46). Sixteen rows have left the table, eleven of
 them (two control, nine data) with the change to thread-private line
-copies, and the rows drawn in their place keep 15 rows of each kind.
+copies and one (M37, whose lint-only line in ``hlv_lookup`` was removed)
+with the compact lane-write port of the lookups, and the rows drawn in
+their place keep 15 rows of each kind.
 ``dv/mutants/waivers.tsv`` gives the reason for each waived survivor.
 
 Not covered

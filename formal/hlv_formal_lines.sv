@@ -74,6 +74,8 @@ module hlv_formal_lines
       .value_rd_data_i  (value_rd_data_i),
       .table_write_o    (table_write),
       .lookup_write_o   (),
+      .lookup_meta_en_o (),
+      .lookup_value_en_o(),
       .counter_rd_en_o  (counter_rd_en),
       .counter_rd_row_o (counter_rd_row),
       .counter_rd_data_i(counter_rd_data_i),
