@@ -174,7 +174,8 @@ lcov, Icarus Verilog 13 for `make gls`, and OpenROAD-flow-scripts in
 Load traces come from the project's own RISC-V programs in
 `dv/tests/cases/`, built with gcc-riscv64-unknown-elf. The commit log comes
 from Debian's qemu-user (`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which
-logs the registers before each instruction. `dv/workloads/commit_loads.py`
+logs the registers before each instruction. It stands in for Spike's
+`--log-commits`, because no package registry reachable here serves Spike. `dv/workloads/commit_loads.py`
 takes each load's PC, value and distance from the previous load from that
 log. The traces are committed with their generator, and `make workloads`
 rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
@@ -205,7 +206,8 @@ runs drive both threads from the load traces, each thread paired with a
 different program. The saturated runs commit one load per thread each
 cycle, which is the full training rate of one thread. The paced runs commit
 each load after the instructions before it, at two instructions per thread
-per cycle, which gives 0.39 to 0.91 loads per cycle. The isolation runs
+per cycle. By the traces' instruction counts, that is 0.39
+(`table_lookup`) to 0.91 (`stream`) loads per thread and cycle. The isolation runs
 compare thread 0 beside a streaming thread 1 (unique PCs, random values)
 with thread 0 running alone.
 
