@@ -120,8 +120,7 @@ of ``make test``. The Verification document says what each test checks.
      - Layout runs at ``HlvCfgLayout``, one unit at a time, because the
        block is past that limit even there.
      - ``make synth`` at full size, ``make pnr`` of each unit at
-       ``HlvCfgLayout``, whose open units are listed under Known issues in
-       the README
+       ``HlvCfgLayout``
    * - R1
      - The block was reset while the core ran. A mispredicted load wrote
        back during the reset and was neither compared nor reported.

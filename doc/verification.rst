@@ -72,7 +72,7 @@ testbench once. The unit and top-level testbenches are built with coverage
 instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
 far longer than running them. The trace bench is built without coverage. The
 top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
-when the suite ends. Seeds are fixed in the lists, which hold 49 tests in 66
+when the suite ends. Seeds are fixed in the lists, which hold 55 tests in 72
 runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
 reported but not counted.
 

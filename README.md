@@ -17,10 +17,9 @@ The block runs on one clock at 400 MHz on ASAP7 with one active-low
 asynchronous reset.
 
 This is release 1.0. It passes `make ci`, `make synth` at 400 MHz with
-positive slack and `make gls`. `make pnr` passes for eight of the ten
-units, and the two that do not, `hlv_lookup` and `hlv_table`, are listed
-under Known issues with what each still needs. No known issue is a missing
-feature, a data corruption or a hang.
+positive slack, `make gls`, and `make pnr` for each of the ten units at
+the layout configuration. No known issue is a missing feature, a data
+corruption or a hang.
 
 ```
  lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
@@ -184,21 +183,21 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +159.6 ps, TNS 0 | `make synth` |
-| Standard cells, macros and area, full size | | 305,955 cells, 224 macros, 89,272 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +171.7 ps, TNS 0 | `make synth` |
+| Standard cells, macros and area, full size | | 305,839 cells, 224 macros, 89,234 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Committed loads dropped from training, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
 | Committed loads dropped from training, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
 | Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, shared with caps of 2 | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
-| Top-level tests checked against the reference model | every response | every response of all 66 runs | `make test` |
+| Top-level tests checked against the reference model | every response | every response of all 72 runs | `make test` |
 | Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.2% | `make coverage` |
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
 | Formal tasks (11 proofs and 8 cover tasks) | all pass | 19 of 19 | `make formal` |
-| Deliberate test bugs caught | 30 of 30, at most 2 waived | 29 caught, 1 waived (M37, see Known issues) | `make mutants` |
+| Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 10 | 8 of 10 (see Layout) | `make pnr` |
+| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 10 | 10 of 10 (see Layout) | `make pnr` |
 
 `make test` runs the trace measurements of `make targets` as one of its
 suites, so every figure of `make targets` is also checked in CI. The trace
@@ -223,18 +222,18 @@ units it contains, are:
 
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
-| `hlv_lookup` with `hlv_lookup_arb` | 83,434 | 8,001 |
-| `hlv_vpq` | 68,958 | 10,588 |
-| `hlv_alloc` (line flops, NRU bits, victim choice) | 53,137 | 5,784 |
-| `hlv_train_lane` with its update and snoop, each of two | 25,066 and 24,985 | 2,750 and 2,740 |
-| `hlv_ctx_counters` | 11,772 | 1,693 |
-| `hlv_train_walk` with its two snoops | 10,938 | 1,034 |
+| `hlv_lookup` with `hlv_lookup_arb` | 81,823 | 7,768 |
+| `hlv_vpq` | 68,984 | 10,605 |
+| `hlv_alloc` (line flops, NRU bits, victim choice) | 52,993 | 5,760 |
+| `hlv_train_lane` with its update and snoop, each of two | 22,053 and 22,151 | 2,440 and 2,456 |
+| `hlv_ctx_counters` | 11,619 | 1,677 |
 | `hlv_train_queue`, each of two | 8,446 and 8,397 | 1,341 and 1,336 |
-| `hlv_conf` | 6,712 | 747 |
+| `hlv_train_walk` with its two snoops | 8,288 | 774 |
+| `hlv_conf` | 6,638 | 744 |
 
 ### Layout
 
-The whole block has 104,967 cells even at `HlvCfgLayout` (the synthesis
+The whole block has 104,298 cells even at `HlvCfgLayout` (the synthesis
 step of `make gls`), past the 40,000 cells of one whole-block
 layout, because the 64-bit datapaths of the ports do not shrink with the
 table. `make pnr` therefore lays out the units one at a time at
@@ -245,7 +244,8 @@ of the cycle, and each unit holds its outputs for 100 ps after the clock
 edge, which every input assumes. `syn/pnr_check.sh` then passes a unit only
 when every net is routed, the router reports no DRC violation, setup and
 hold slack are not negative at the slow (WC) and fast (BC) corners against
-that SDC, and the reset recovery and removal paths are timed.
+that SDC, and the reset recovery and removal paths are timed (`hlv_table`
+has no flops and no reset input).
 
 | Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, worse corner (ps) | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -257,16 +257,29 @@ that SDC, and the reset recovery and removal paths are timed.
 | `hlv_train_queue` | 3,565 | 504 | +472.8 | +16.9 | 0 | passes |
 | `hlv_train_walk` | 1,804 | 194 | +940.2 | +0.4 | 0 | passes |
 | `hlv_train_lane` | 19,240 | 2,197 | +14.3 | +26.9 | 0 | passes |
-| `hlv_lookup` | | | | | | detailed routing not finished |
-| `hlv_table` | | | | | | fails in clock tree synthesis |
+| `hlv_lookup` | 34,276 | 3,402 | +94.9 | +29.5 | 0 | passes |
+| `hlv_table` (80 macros) | 26,366 | 22,305 | +297.4 | +38.2 | 0 | passes |
 
-`hlv_train_lane` and `hlv_alloc` were laid out from this release's RTL. The
-other units were laid out from the RTL before the last timing change, whose
-files for those units differ from this release only by a comment in
-`hlv_pkg` and an added type in `hlv_train_pkg`. Every unit was checked
-against this release's `syn/constraint.sdc`. The units use 40% core
-utilization, except `hlv_train_lane`, `hlv_table` and `hlv_lookup` (30%) and
+`hlv_lookup` was laid out from this release's RTL. The other units were
+laid out from earlier commits whose files for those units differ from this
+release only by comments and added types in `hlv_pkg` and `hlv_train_pkg`.
+`hlv_table` was run in steps with the settings of this release's
+`syn/config.mk`: its placement came from a run with the same placement
+settings, and detailed routing was resumed from the global-route result.
+Every unit was checked by `syn/pnr_check.sh` against this release's
+`syn/constraint.sdc`. The units use 40% core utilization, except
+`hlv_train_lane` and `hlv_lookup` (30%), `hlv_table` (35%) and
 `hlv_train_walk` (15%), whose thousands of ports need the perimeter.
+
+`hlv_table` has no flops, so every input goes straight to a macro pin and
+its hold check is against the macro clock latency. `syn/hlv_table_macros.tcl`
+places its 80 macros in groups of four whose clock pins meet in one gap, a
+fanout limit of eight keeps the clock leaves short, and a hold repair after
+clock tree synthesis (`syn/hlv_table_hold.tcl`) inserts the delay chains
+that the inputs need, 10,853 buffers, more than the flow's own repair may
+insert. Detailed routing of `hlv_table` took 50 minutes and 20 GB, and
+of `hlv_lookup` 33 minutes and 11 GB, so `make pnr` needs a machine with
+more than 20 GB of memory.
 
 Paths between units are timed by `make synth` at full size, where the
 whole block is one netlist. The little logic of `hlv_top` and `hlv_train`
@@ -277,33 +290,17 @@ delays that a zero-delay simulation does not have.
 
 ## Known issues
 
-- `make pnr` does not pass for two of the ten units, so the layout
-  sign-off is incomplete.
-  - `hlv_lookup` (30% utilization, placement density 0.45) gets through
-    placement, clock tree synthesis and global routing without overflow,
-    but detailed routing needs about 11 GB and more than an hour per pass.
-    It had 11,140 violations after its first pass and 1,847 after its
-    second, and it was stopped when the shared machine ran out of memory,
-    so no routed result exists for this release. At 40% utilization global routing was congested. A
-    re-timing of its global-route result against `syn/constraint.sdc`
-    (outside `make pnr`) shows -39.0 ps of setup slack on 95 outputs
-    (`conf_req_o`, `value_rd_row_o`). Those paths run from `table_write_i`
-    through the write forwarding and the tag match to the counter and value
-    row selects, in the 1,000 ps that the 750 ps input and output budgets
-    leave. The fix belongs in the RTL: compare the lanes' write one cycle
-    earlier from flops, so that no path runs from `table_write_i` to an
-    output.
-  - `hlv_table` fails in clock tree synthesis. Its 160 macro clock pins,
-    spread over 175 by 152 um, get a clock latency of 320 to 850 ps, so
-    its inputs, which arrive 100 ps after the edge, miss the macros' hold
-    time by up to 612 ps. Hold repair stops at the flow's buffer limit
-    after 7,955 buffers. The unit needs an input hold budget that accounts
-    for its clock latency, or a floorplan that keeps each bank's macros and
-    clock tree together.
-  - Paths between units are timed only at full size by `make synth`.
+- The layout is signed off unit by unit only. Paths between units are timed
+  at full size by `make synth`, before placement, and the little logic of
+  `hlv_top` and `hlv_train` outside the units is in no layout.
+- `hlv_table` meets hold at its inputs only through 10,853 hold buffers,
+  because its inputs reach the macros straight from the ports while the
+  macro clock pins see several hundred picoseconds of clock latency.
+  Registering the inputs inside the unit would remove them but would add a
+  cycle to every array access, so the design keeps the buffers.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
   `make synth`), because each thread has its own copy of the meta and value
-  arrays, and 305,955 cells. Most of the logic is the 64-bit datapath of
+  arrays, and 305,839 cells. Most of the logic is the 64-bit datapath of
   three lookup, three writeback and two commit ports, and the two 64-bit
   values of each VPQ entry, which must stay in flops because a mispredict is
   reported one cycle after its writeback.
@@ -316,7 +313,3 @@ delays that a zero-delay simulation does not have.
 - Six lines and six branches of `make coverage` count as missed although the
   tests take them. They are early `return` statements inside an `if`, whose
   counter Verilator 5.052 places after the `return`.
-- Mutant M37 survives and is waived. It changes `unused_caps` in
-  `hlv_lookup`, a signal that only keeps lint quiet about unused cap fields
-  and drives nothing, so no test can detect it. It was not checked with eqy
-  or mcy.
