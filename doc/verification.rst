@@ -446,9 +446,9 @@ requirements are:
    * - Property
      - Assertions
    * - Every VPQ entry retires exactly once
-     - ``AllocOnlyFree``, ``FreeOnlyHeld``, ``FreeOnce`` in ``hlv_vpq``
+     - ``a_alloc_only_free``, ``a_free_only_held``, ``a_free_once`` in ``hlv_vpq``
    * - A flush never touches the other thread's entries
-     - ``FlushOwnThreadOnly`` in ``hlv_vpq``
+     - ``a_flush_own_thread_only`` in ``hlv_vpq``
    * - Every prediction comes from a line of the requester's thread and
        domain
      - ``a_predict_own_context`` in ``hlv_lookup``, ``a_isolation_owner``

@@ -110,16 +110,16 @@ module hlv_validate
   // Assertions
 `ifndef SYNTHESIS
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
-    OneReportPerThread :
+    a_one_report_per_thread :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select[thread]));
 
-    ReportFollowsCandidate :
+    a_report_follows_candidate :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !mispredict_o[thread].valid || $past(
         |thread_candidate[thread]
     ));
 
     for (genvar port = 0; port < NumWbPorts; port++) begin : g_port
-      ReportIsOldest :
+      a_report_is_oldest :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(mispredict_o[thread].valid && $past(
           thread_candidate[thread][port]
       ) && hlv_rob_older(

@@ -427,10 +427,10 @@ module hlv_vpq
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_entry_assert
     localparam logic Thread = entry_thread(entry);
 
-    AllocOnlyFree :
+    a_alloc_only_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_set[entry] && valid_q[entry]));
 
-    FreeOnlyHeld :
+    a_free_only_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !((flush_free[entry] || commit_free[entry]) && !valid_q[entry]));
 
@@ -439,13 +439,13 @@ module hlv_vpq
       assign commit_free_column[port] = commit_free_port[port][entry];
     end
 
-    FreeOnce :
+    a_free_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(flush_free[entry] && commit_free[entry]) && $onehot0(
         commit_free_column
     ));
 
-    EntryThreadInRange :
+    a_entry_thread_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(valid_q[entry] && owner_q[entry] != Thread));
 
@@ -473,27 +473,27 @@ module hlv_vpq
       owner_past_q   <= owner_q[entry];
     end
 
-    FlushOwnThreadOnly :
+    a_flush_own_thread_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !kept_q || (valid_q[entry] && request_q[entry] == request_past_q &&
                     owner_q[entry] == owner_past_q));
   end
 
   for (genvar port = 0; port < NumLookupPorts; port++) begin : g_grant_assert
-    GrantInThreadRange :
+    a_grant_in_thread_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !grant_o[port] ||
         (32'(idx_o[port]) >= (alloc_i[port].thread ? ThreadEntries : 0) &&
          32'(idx_o[port]) < (alloc_i[port].thread ? NumEntries : ThreadEntries)));
 
-    AllocMatchesGrant :
+    a_alloc_matches_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         alloc_onehot[port] == (alloc_write[port] ? entry_onehot(
         idx_o[port]
     ) : '0));
 
     for (genvar other = port + 1; other < NumLookupPorts; other++) begin : g_pair
-      GrantDistinct :
+      a_grant_distinct :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           !(grant_o[port] && grant_o[other] && idx_o[port] == idx_o[other]));
     end
@@ -507,7 +507,7 @@ module hlv_vpq
       end
     end
 
-    ThreadCountLimit :
+    a_thread_count_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(held) <= ThreadEntries);
   end
 `endif
