@@ -174,9 +174,9 @@ Load traces come from the project's own RISC-V programs in
 `dv/tests/cases/`, built with gcc-riscv64-unknown-elf. The commit log comes
 from Debian's qemu-user (`qemu-riscv64 -one-insn-per-tb -d cpu,nochain`), which
 logs the registers before each instruction. It stands in for Spike's
-`--log-commits`, because no package registry reachable here serves Spike. `dv/workloads/commit_loads.py`
-takes each load's PC, value and distance from the previous load from that
-log. The traces are committed with their generator, and `make workloads`
+`--log-commits`, because no package registry reachable here serves Spike.
+`dv/workloads/commit_loads.py` takes each load's PC, value and distance from
+the previous load from that log. The traces are committed with their generator, and `make workloads`
 rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 
 ## Measured results
@@ -206,9 +206,9 @@ different program. The saturated runs commit one load per thread each
 cycle, which is the full training rate of one thread. The paced runs commit
 each load after the instructions before it, at two instructions per thread
 per cycle. By the traces' instruction counts, that is 0.39
-(`table_lookup`) to 0.91 (`stream`) loads per thread and cycle. The isolation runs
-compare thread 0 beside a streaming thread 1 (unique PCs, random values)
-with thread 0 running alone.
+(`table_lookup`) to 0.91 (`stream`) loads per thread and cycle. The
+isolation runs compare thread 0 beside a streaming thread 1 (unique PCs,
+random values) with thread 0 running alone.
 
 The synthesis figures come from hierarchical synthesis with the stock flow,
 timed with no wire load and before any buffering. Reset recovery and
@@ -262,7 +262,9 @@ has no flops and no reset input).
 
 `hlv_lookup` was laid out from this release's RTL. The other units were
 laid out from earlier commits whose files for those units differ from this
-release only by comments and added types in `hlv_pkg` and `hlv_train_pkg`.
+release only by comments and added types in `hlv_pkg` and `hlv_train_pkg`,
+and by the names of simulation assertions in `hlv_vpq` and
+`hlv_validate`.
 `hlv_table` was run in steps with the settings of this release's
 `syn/config.mk`: its placement came from a run with the same placement
 settings, and detailed routing was resumed from the global-route result.
