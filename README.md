@@ -145,7 +145,8 @@ follows `ready_o`.
 
 `make ci` is the test command of the repository. CI calls it through
 `.ci/run`, which installs the packages it needs and runs `make -k -j 6 -O ci`.
-The other targets run outside CI.
+On an 8-core machine `.ci/run` takes about 30 minutes, most of it in the
+mutants. The other targets run outside CI.
 
 | Command | What it does |
 | --- | --- |
