@@ -344,3 +344,122 @@ paths are C1 (meta read, forwarding, flop select, tag compare, hit way,
 counter and value addresses), C2 (counter select, four-way maximum, 64-bit
 value select), S2 (line forwarding, four 64-bit compares, insertion) and the
 writeback path (VPQ value select, 64-bit compare, age compare).
+
+Selective-replay engine
+=======================
+
+``hlv_replay_top`` is a block of its own, with its own file list
+(``rtl/hlv_replay.f``), package (``hlv_replay_pkg``) and configuration struct
+(``hlv_replay_cfg_t``). Its behaviour at the ports is specified in the
+chapter "Selective-replay engine" of the interface specification. This
+chapter describes how its units produce it.
+
+Replay units
+------------
+
+``hlv_replay_top`` gates every incoming transfer and every output with
+``ready_o`` and ORs the units' event and error fields into the counters of
+``hlv_replay_ctx``. Each event field is driven by exactly one unit.
+
+.. list-table:: Units of the engine
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Job
+   * - ``hlv_replay_token``
+     - Per-thread token tables (live bit and load ROB id), grants within the
+       credit, registered credits, the verdict lookup by ROB id against the
+       live tokens, frees by counted verdicts, flushes and overwrites, and
+       the column-clear mask of each cycle
+   * - ``hlv_replay_rename``
+     - The register table (thread, vector, own token, issued, stale), the
+       dispatch vectors with bypass inside the group, the stale check of
+       the issue reports, and the register updates of dispatches, issue
+       reports, matches, acceptances and column clears
+   * - ``hlv_replay_window``
+     - The entry table (valid, wrap bit, vector, destination, predicted,
+       had-token, issued, pending), dispatch writes, issue reports, the
+       match, flushes, acceptances and column clears of entry vectors
+   * - ``hlv_replay_verdict``
+     - The verdict pipeline (classification in *v*, outcome in *m*), the
+       commit barrier and the refetch report
+   * - ``hlv_replay_select``
+     - The two-stage choice of up to four pending entries, the request
+       slots and the acceptances
+   * - ``hlv_replay_ctx``
+     - ``ready_o``, the APB4 registers and, in ``hlv_replay_counters``, the
+       per-thread event counters
+
+Replay storage
+--------------
+
+Every table is in flops, because each takes a column clear every cycle and
+many reads in parallel, which no RAM macro offers.
+
+.. list-table:: Flops of the engine at HlvReplayCfgDefault
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Table
+     - Organization
+     - Flops
+   * - Window entries
+     - 2 x 256 x (valid, wrap, 16-bit vector, destination valid and id,
+       predicted, had-token, issued, pending)
+     - about 16,400
+   * - Registers
+     - 512 x (thread, 16-bit vector, own token valid and id, issued, stale)
+     - about 12,300
+   * - Tokens
+     - 2 x 16 x (live, 9-bit ROB id)
+     - 320
+   * - Counters
+     - 2 x 11 x 48 bits, and the holding register
+     - about 1,070
+
+The plan gave each token the load's destination too. The engine does not
+keep it, because the own token of a register is cleared by comparing it with
+the column-clear mask in the register table, which needs no pointer from the
+token.
+
+Replay pipeline
+---------------
+
+A dispatch is read and written in its own cycle: the input vector of each
+slot is the OR of up to three register vectors, with the vectors and own
+tokens of older slots of the same thread bypassed, masked by the cycle's
+column clear. Rule C9 of the specification keeps an issue report out of
+the dispatch cycle, so no report meets the write of its own dispatch.
+
+A verdict takes two cycles. In *v* the token unit compares its ROB id with
+the 16 live tokens of its thread, and the window reads the entry's valid,
+wrap, predicted, had-token and pending bits. The result is registered with
+the verdict. In *m* the verdict is checked against the flush of *m*, the live
+bit of its token and the entry's pending bit, and a counted verdict frees its
+token and, if it is a mispredict, drives the match mask of its thread. The
+match is one AND-OR per entry and per register over the vector and the mask,
+gated by the issued bit or an issue report of the same cycle, so it is about
+one 32-bit add deep.
+
+The barrier is a register per thread. Its keep term uses a registered OR of
+the thread's pending bits and the verdict stage, so the wide OR of the
+pending bits never meets the match in one cycle.
+
+The select works in two stages. In *c* - 1 it ORs the pending bits of every
+aligned group, splits the barrier's group at the barrier index, removes the
+entries shown in *c* - 1 and picks the first range in age order with a
+rotating priority encoder. The range is registered. In *c* it takes the first
+four pending entries of that range and splits the slots between the
+threads. Every request is a function of flops, so no input reaches
+``request_o`` in the same cycle.
+
+Replay timing
+-------------
+
+The clock is 2.5 ns on ASAP7. The longest paths expected are the dispatch
+read (12 reads of 512 vectors and the in-group bypass, then the write), the
+issue report's stale check into the register and entry updates, the match
+with the issue reports of its cycle, and stage 1 of the select. The
+``make synth SYNTH_TOP=hlv_replay_top`` run gives their slack (see the
+README).

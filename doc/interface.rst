@@ -864,3 +864,674 @@ Where requests meet
      - The event is cleared
    * - ``INVAL`` write and a lookup of that domain, same cycle
      - The lookup is not suppressed; lookups from the next cycle are
+
+Selective-replay engine
+=======================
+
+The selective-replay engine ``hlv_replay_top`` lets the core recover from a
+value mispredict by re-executing only the instructions that consumed the
+wrong value, directly or through other results, instead of flushing every
+instruction younger than the load. It follows the selective invalidation and
+parallel validation of "Using value prediction as a complexity-effective
+solution to improve performance" (Moreno), section 3.2, items d to f. Its
+ports speak of instructions, physical registers and ROB ids, so any value
+predictor can feed it, and it has no port to ``hlv_top``.
+
+Each thread has 16 tokens. A load that consumes a prediction gets a free
+token of its thread at dispatch. Every physical register carries a
+dependence vector, one bit per token of its producer's thread, naming the
+predictions its value rests on, and separately the own token of its
+producer if that is a load with a token. The input vector of a dispatched
+instruction is the OR of its sources' vectors and own tokens, and its
+destination takes that vector. A vector therefore covers a chain of any
+length in one step.
+
+When a verdict says that the load holding token *k* was mispredicted, the
+engine marks in one step every issued instruction whose input vector holds
+*k* as pending, and every register whose vector holds *k* and whose
+producer has issued as stale. The load itself is neither, because the core
+writes its actual value at the verdict. Token *k* is then freed and bit *k*
+is cleared in every vector (the column clear). From then on, wrong values
+are tracked by the stale bits: an instruction selected while one of its
+sources is stale becomes pending, and its destination stale. The engine
+presents pending instructions on four request slots, and blocks the commit
+of everything younger than the oldest mispredicted load with a pending
+dependent through a commit barrier.
+
+The claim of the engine is this: every replayed instruction depends through
+registers on a load that was mispredicted or was itself replayed, and every
+committed instruction's last execution read actual values only, provided
+the core follows the rules in `Rules of the core`_.
+
+Sizes below are the defaults of ``hlv_replay_cfg_t`` in ``hlv_replay_pkg``
+(configuration ``HlvReplayCfgDefault``).
+
+Replay clock, reset and ready
+-----------------------------
+
+The engine has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``, released synchronously. ``ready_o`` is low while ``rst_ni`` is low
+and rises at the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+While ``ready_o`` is low, every input transfer is ignored, every output is
+zero (no request, barrier, refetch report or credit) and an APB transfer
+waits because ``pready_o`` follows ``ready_o``.
+
+After a reset every token is free, no entry is valid or pending, no
+register is stale, no barrier is raised, the registers hold their reset
+values and the counters are zero. The tables need no sweep, because every
+field that matters is either reset or written at dispatch. A verdict or
+request in flight at the reset is lost, so the core must follow rule C8.
+
+In this chapter, cycle *c* is the cycle in which a transfer is presented at
+the ports. The engine samples it at the rising edge that ends *c*, and the
+state it writes is seen from cycle *c* + 1 on.
+
+Replay ports
+------------
+
+The transaction structs are type parameters of ``hlv_replay_top`` with
+defaults in ``hlv_replay_pkg``. A replacement type must keep every field
+named below with the same width. ROB ids are 9 bits (an 8-bit index and a
+wrap bit) and compare by age as in `ROB age`_. Physical register ids are 9
+bits in one namespace shared by both threads. An instruction's sources are
+always registers written by its own thread.
+
+.. list-table:: Ports of hlv_replay_top
+   :header-rows: 1
+   :widths: 24 6 24 46
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock, 400 MHz, and asynchronous reset, active low
+   * - ``ready_o``
+     - out
+     - logic
+     - Transfers are taken only while high
+   * - ``dispatch_i[3:0]``
+     - in
+     - ``hlv_replay_dispatch_t``
+     - Dispatched instructions, lower slot older within a thread
+   * - ``credit_o[1:0]``
+     - out
+     - ``logic [4:0]``
+     - Tokens that thread *T* may take in this cycle
+   * - ``issue_i[5:0]``
+     - in
+     - ``hlv_replay_issue_t``
+     - Instructions selected by the scheduler in this cycle
+   * - ``verdict_i[2:0]``
+     - in
+     - ``hlv_replay_verdict_t``
+     - Outcome of an execution of a load that consumed a prediction
+   * - ``request_o[3:0]``
+     - out
+     - ``hlv_replay_request_t``
+     - Replay request slots
+   * - ``request_ready_i[3:0]``
+     - in
+     - logic
+     - The core accepts the request of that slot in this cycle
+   * - ``barrier_o[1:0]``
+     - out
+     - ``hlv_replay_rob_t``
+     - Commit barrier of thread *T*
+   * - ``refetch_o[1:0]``
+     - out
+     - ``hlv_replay_rob_t``
+     - Refetch report of thread *T*
+   * - ``flush_i[1:0]``
+     - in
+     - ``hlv_replay_rob_t``
+     - Flush of thread *T* from a ROB id on
+   * - ``psel_i`` ... ``pslverr_o``
+     - 
+     - APB4
+     - Register port, as for ``hlv_top``, see `Replay registers`_
+
+.. list-table:: Replay transaction fields
+   :header-rows: 1
+   :widths: 24 16 8 52
+
+   * - Struct
+     - Field
+     - Bits
+     - Meaning
+   * - ``hlv_replay_dispatch_t``
+     - ``valid``, ``thread``, ``rob_id``
+     - 1, 1, 9
+     - Instruction present, its thread and ROB id
+   * -
+     - ``dst_valid``, ``dst``
+     - 1, 9
+     - Newly allocated destination register, if any
+   * -
+     - ``src_valid``, ``src``
+     - 3, 3 x 9
+     - Up to three source registers
+   * -
+     - ``predicted``
+     - 1
+     - The instruction is a load that consumes a prediction
+   * - ``hlv_replay_issue_t``
+     - ``valid``, ``thread``, ``rob_id``, ``dst_valid``, ``dst``,
+       ``src_valid``, ``src``
+     - as above
+     - The selected instruction, with the registers given at its dispatch
+   * - ``hlv_replay_verdict_t``
+     - ``valid``, ``thread``, ``rob_id``
+     - 1, 1, 9
+     - The load whose execution is judged
+   * -
+     - ``mispredict``
+     - 1
+     - 1 when the loaded value differs from the prediction
+   * - ``hlv_replay_request_t``
+     - ``valid``, ``thread``, ``rob_id``
+     - 1, 1, 9
+     - An instruction to re-execute
+   * - ``hlv_replay_rob_t``
+     - ``valid``, ``rob_id``
+     - 1, 9
+     - Barrier, refetch report or flush
+
+Replay configuration
+--------------------
+
+.. list-table:: Fields of hlv_replay_cfg_t
+   :header-rows: 1
+   :widths: 18 40 14 14 14
+
+   * - Field
+     - Meaning
+     - ``HlvReplayCfgDefault``
+     - ``HlvReplayCfgLayout``
+     - ``HlvReplayCfgFormal``
+   * - ``RobIndexBits``
+     - ROB index bits; the wrap bit sits above them
+     - 8 (256 entries per thread)
+     - 5
+     - 3
+   * - ``PregBits``
+     - Physical register id bits
+     - 9 (512 registers)
+     - 6
+     - 3
+   * - ``Tokens``
+     - Tokens per thread, the width of a vector
+     - 16
+     - 8
+     - 2
+   * - ``GroupBits``
+     - Entries per select group, as a power of two
+     - 4 (16)
+     - 3
+     - 1
+
+At a reduced configuration the ports keep their widths. ROB ids then use
+bits ``RobIndexBits`` to 0 (the wrap bit is bit ``RobIndexBits``), register
+ids use the low ``PregBits`` bits, and the unused upper bits must be zero.
+
+Rules of the core
+-----------------
+
+The mechanism is exact only if the core follows these rules. The testbench's
+core model follows them, and a violation that the engine can see is counted
+as a protocol error (see `Replay errors and modes`_).
+
+.. list-table:: Rules of the core
+   :header-rows: 1
+   :widths: 6 94
+
+   * - Rule
+     - Statement
+   * - C1
+     - An issue report is given in the cycle in which the scheduler selects
+       the instruction, every time it is selected, and the instruction reads
+       its sources as they are in that cycle.
+   * - C2
+     - After a verdict in cycle *v*, every instruction selected from *v* + 1
+       on reads the load's actual value. A load that consumed a prediction
+       commits no earlier than *v* + 1. Every non-void execution of such a
+       load gives exactly one verdict, and a load gets at most one verdict
+       per cycle.
+   * - C3
+     - After a request accepted in cycle *a*, the instruction counts as not
+       executed. Every execution of it selected in or before *a* is void: its
+       result never wakes a consumer or writes the register, and it gives no
+       verdict. Its destination is not ready for selections from *a* + 1
+       until it re-executes. A replayed load returns its loaded value and does
+       not consume its prediction again, but it gives a verdict.
+   * - C4
+     - Nothing younger than a valid commit barrier of its thread commits. A
+       load is dispatched as consuming a prediction only within the credit of
+       its thread in that cycle, except in refetch-only mode.
+   * - C5
+     - A request that is presented in at least one of every two consecutive
+       cycles is accepted within a bounded number of cycles.
+   * - C6
+     - Effects beyond the destination register are the core's to repair. A
+       replayed store counts as a new store execution for memory ordering, so
+       every younger load that took its data or overlaps its old or new
+       address is flushed and refetched. A replayed branch resolves again and
+       redirects if its outcome changed.
+   * - C7
+     - A reported destination is a newly allocated register. An eliminated
+       move is dispatched with no destination.
+   * - C8
+     - When ``ready_o`` falls, the core flushes, in each thread, everything
+       younger than its oldest uncommitted load that consumed a prediction,
+       and recovers every mispredict by refetch until ``ready_o`` rises.
+   * - C9
+     - An instruction is selected no earlier than the cycle after its
+       dispatch, and never after the cycle in which a flush squashes it.
+
+State
+-----
+
+The engine keeps, for each thread, a table of 16 tokens (live bit, ROB id
+and destination of the load), and for each thread a window of 256 entries
+indexed by the ROB index. An entry holds a valid bit, the wrap bit of its ROB
+id, its input vector, its destination, whether it was dispatched as
+consuming a prediction, whether it ever had a token, an issued bit and a
+pending bit. Each of the 512 registers holds its producer's thread, a
+vector, an own token (valid bit and token number), an issued bit and a stale
+bit. An entry is valid from its dispatch until a flush squashes it or a
+later dispatch reuses its index. There is no commit port: the vectors of a
+committed instruction are empty once the older loads' verdicts have cleared
+their columns.
+
+A vector bit or own token *k* of thread *T* refers to token *k* of *T*.
+Whenever a token is freed, for any reason, its bit is cleared at the end of
+that cycle in every entry vector and register vector of its thread, and
+every own token equal to it is cleared (the column clear). This includes the
+vectors written by a dispatch in the same cycle.
+
+Dispatch and credits
+--------------------
+
+``credit_o[T]`` shows, in cycle *c*, the number of tokens of thread *T* that
+are free at the start of *c*, that is after every grant and free of *c* - 1.
+It shows 0 while ``CTRL.ENABLE`` is 0 or ``CTRL.REFETCH_ONLY`` is 1, from the
+cycle after the APB write that sets that mode. Grants in *c* use only tokens
+free at the start of *c*, so a token freed in *c* can be granted from *c* + 1
+on. Which free token a load gets is not visible at the ports.
+
+A dispatch in cycle *d* does the following at the end of *d*, slot by slot in
+order within a thread:
+
+- The input vector is the OR of the vector and the own token of every valid
+  source, minus the tokens freed in *d*. A source that names the destination
+  of an older slot of the same thread in the same cycle takes that slot's
+  new vector and own token.
+- A load with ``predicted`` set takes a free token while the thread has
+  credit left in *d*. The first ``credit_o[T]`` such loads of thread *T* in
+  slot order get a token, and the rest get none. A load without a token is
+  counted in ``NO_TOKEN``, and outside refetch-only mode it is a protocol
+  error (``ERR_NO_CREDIT``).
+- The entry at the ROB index is written: valid, wrap bit, input vector,
+  destination, ``predicted``, had-token (set when a token was granted),
+  issued and pending cleared. If a live token of the thread belongs to a load
+  with that ROB index, that token is freed with its column clear and a
+  protocol error is counted (``ERR_OVERWRITE``).
+- The destination register, if any, is written: the thread, the input
+  vector, the own token if one was granted, issued and stale cleared. A
+  dispatch wins over every other update of that register in *d*.
+
+Issue reports
+-------------
+
+An issue report in cycle *c* of a valid entry that a flush in *c* does not
+squash and that is not accepted in *c* does this at the end of *c*:
+
+- The entry's issued bit is set, and so is the issued bit of its
+  destination register.
+- If any valid source register is stale at the start of *c*, the entry
+  becomes pending and its destination register becomes stale.
+
+An issue report of an entry that is not valid at the start of *c* (or whose
+wrap bit differs) is ignored and counted as a protocol error
+(``ERR_ISSUE``), unless the flush of *c* squashes it, in which case it is
+ignored silently.
+
+Verdicts
+--------
+
+A verdict presented in cycle *v* is ignored if a flush in *v* squashes its
+load. Otherwise the engine looks for a live token of the thread whose load
+has the verdict's ROB id, and the verdict goes to the match cycle
+*m* = *v* + 1, where it is dropped with no effect and no count if a flush in
+*m* squashes its load. A verdict that survives has exactly one outcome:
+
+.. list-table:: Outcome of a verdict
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome in *m*
+   * - Live token found in *v*, still live at the start of *m*, entry not
+       pending at the start of *v* or of *m*
+     - Counted (``CORRECT`` or ``MISPREDICTED``). The token is freed at the
+       end of *m* with its column clear. A mispredict also runs the match.
+   * - Live token found in *v*, entry pending at the start of *v* or of *m*
+     - Dropped as pending (``DROPPED_PENDING``). The token stays live, and
+       the verdict of the load's re-execution counts.
+   * - Live token found in *v*, no longer live at the start of *m*
+     - Dropped as freed (``DROPPED_FREED``)
+   * - No live token, the entry is valid, has the verdict's wrap bit and has
+       had a token
+     - Dropped as freed (``DROPPED_FREED``)
+   * - No live token otherwise (the load never had a token)
+     - A mispredict gives a refetch report (see below), a correct verdict is
+       ignored. Either is a protocol error (``ERR_VERDICT``) if the entry is
+       not valid, has another wrap bit, or was not dispatched with
+       ``predicted`` set.
+
+The match of a mispredict of token *k* of thread *T* in *m* does this at the
+end of *m*:
+
+- Every valid entry of *T* whose input vector holds *k*, that is issued at
+  the start of *m* or selected in *m*, that a flush in *m* does not squash and
+  that is not accepted in *m*, becomes pending.
+- Every register of *T* whose vector holds *k* and whose producer is issued
+  at the start of *m* or selected in *m* becomes stale, unless a dispatch
+  writes the register or an acceptance of its producer clears it in *m*.
+
+The matches of several verdicts of one cycle are combined. Note that the
+mispredicted load itself is not marked, because its input vector does not
+hold its own token, and that its destination keeps its issued bit.
+
+A verdict is dropped as pending when its load was pending at the start of
+*v* or *m*, because that execution read wrong inputs and may have used a
+wrong address. A load that an older load's match marks pending in *m* itself
+is not dropped: its consumers are covered by the older load's token in the
+load's destination vector, or by the stale bit of that destination.
+
+Commit barrier
+--------------
+
+``barrier_o[T]`` tells the core that nothing of thread *T* younger than its
+ROB id may commit. It is a register, computed at the end of each cycle *c*:
+
+- A thread keeps its barrier when it is valid in *c*, the flush of *c* does
+  not squash its ROB id, and either some entry of *T* is pending at the start
+  of *c* or a mispredict verdict of *T* presented in *c* - 1 is still in its
+  match cycle (not squashed in *c* - 1 or *c*).
+- Every mispredict verdict of *T* presented in *c* and not squashed by the
+  flush of *c* raises the barrier, whatever its outcome will be.
+- The barrier of *c* + 1 is valid if it is kept or raised, and its ROB id is
+  the oldest of the raising verdicts' ids and, if kept, the old id.
+
+The barrier is therefore up in *v* + 1 for a mispredict in *v*, and stays
+up while anything of its thread is pending. Every pending entry is younger
+than the barrier of its thread.
+
+Refetch report
+--------------
+
+``refetch_o[T]`` is valid in *v* + 1 with the ROB id of the oldest mispredict
+verdict of thread *T* presented in *v* that found no live token and whose
+entry has never had a token (the last row of the outcome table), and that
+the flush of *v* does not squash. The core flushes everything younger than
+that load, as it would without the engine. A flush in *v* + 1 does not
+withdraw the report.
+
+Replay requests
+---------------
+
+The engine presents up to four requests per cycle on ``request_o``. A
+request of slot *i* is accepted in cycle *a* when ``request_o[i].valid`` and
+``request_ready_i[i]`` are both high in *a*. Slots are picked afresh every
+cycle, so a request that is not accepted stays pending and may be shown
+again later, in any slot. At the end of *a*, an acceptance clears the
+entry's pending and issued bits and its destination's stale and issued bits,
+unless the flush of *a* squashes the entry. The acceptance wins over an issue
+report and a match of the same entry or register in *a*.
+
+The requests of cycle *c* are chosen from the entries pending at the start
+of *c* as follows. The 256 entries of a thread are split into ranges, in age
+order from the thread's barrier: the entries from the barrier's index to the
+end of its aligned group of 16, the following aligned groups of 16 in index
+order with wrap-around, and last the entries of the barrier's group below
+its index. Without a barrier the order starts at index 0.
+
+1. In *c* - 1 the engine picks, for each thread, the first range that holds
+   an entry pending at the start of *c* - 1 and not shown in *c* - 1. The
+   barrier of *c* - 1 sets the order.
+2. In *c* its candidates are the entries of that range pending at the start
+   of *c*, lowest index first, at most four.
+3. The priority thread alternates every cycle, thread 0 in the first cycle
+   after reset. When both threads have candidates, the priority thread takes
+   up to three slots and the other thread the remaining slots. When one
+   thread has candidates, it takes up to four.
+
+Which slot a request takes is free. An entry is shown in at most one slot,
+and only while it is pending at the start of the cycle, so a request is
+withdrawn in the cycle after its acceptance or after a flush that squashes
+it. Note that the oldest pending entry of a thread is shown in at least one
+of every two cycles in which it is the oldest and its thread has priority,
+so a producer is never starved by its consumers.
+
+Flush
+-----
+
+A flush of thread *T* in cycle *f* from ROB id *F* squashes every entry of
+*T* whose ROB id is not older than *F*, and at the end of *f* it clears
+their valid and pending bits and frees every live token of *T* whose load is
+squashed, with its column clear. It never changes anything of the other
+thread. A verdict, issue report or acceptance of a squashed entry in *f* is
+ignored, and a verdict of a squashed load in its match cycle *f* is dropped.
+The core must ignore a request for a squashed entry shown in *f*, and the
+engine withdraws it in *f* + 1. Registers are not changed by a flush,
+because the core reallocates a squashed destination before any instruction
+reads it.
+
+Replay errors and modes
+-----------------------
+
+.. list-table:: Errors and modes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A load is dispatched as consuming a prediction beyond the credit
+     - No token, counted in ``NO_TOKEN``; a protocol error
+       (``ERR_NO_CREDIT``) except in refetch-only mode. Its mispredict
+       verdict gives a refetch report.
+   * - A verdict of an entry that is not valid, has another wrap bit or was
+       not dispatched as consuming a prediction
+     - A mispredict gives a refetch report, a correct verdict is ignored;
+       both are protocol errors (``ERR_VERDICT``)
+   * - A verdict of an entry whose token is already freed, or that is
+       pending
+     - Dropped and counted as an event, not an error
+   * - A dispatch into an entry whose token is still live
+     - The old token is freed with its column clear, protocol error
+       (``ERR_OVERWRITE``)
+   * - An issue report of an entry that is not valid
+     - Ignored, protocol error (``ERR_ISSUE``)
+   * - ``CTRL.ENABLE`` cleared or ``CTRL.REFETCH_ONLY`` set
+     - Credits are 0 from the next cycle. Tokens already granted and
+       replays under way finish normally, and loads dispatched as consuming
+       a prediction without a token are recovered by refetch reports.
+
+Replay registers
+----------------
+
+The APB4 slave behaves as that of ``hlv_top`` (see `Registers`_): no wait
+states, ``pready_o`` follows ``ready_o``, ``PSTRB`` honoured, and ``PSLVERR``
+with no effect for an unmapped or unaligned address, a write to a read-only
+register, and an access with ``PPROT[0]`` clear. A field change takes effect
+at the end of the access cycle. The C header ``sw/hlv_replay_regs.h`` gives
+the offsets and fields.
+
+.. list-table:: Replay register map
+   :header-rows: 1
+   :widths: 10 14 8 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x484C5652
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000001
+     - [0] ``ENABLE``, [1] ``REFETCH_ONLY``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x00010100
+     - [0] ``BARRIER0``, [1] ``BARRIER1`` (barrier valid), [8:4]
+       ``CREDIT0``, [16:12] ``CREDIT1`` (free tokens at the start of the cycle,
+       whatever the mode)
+   * - 0x00C
+     - ``ERRORS``
+     - RW1C
+     - 0
+     - Sticky protocol errors, bit 4 *T* + *e* for thread *T*: *e* = 0
+       ``ERR_NO_CREDIT``, 1 ``ERR_VERDICT``, 2 ``ERR_OVERWRITE``, 3
+       ``ERR_ISSUE``. Writing 1 clears a bit; an error in the same cycle sets
+       it again.
+   * - 0x010
+     - ``CLEAR``
+     - WO
+     - 
+     - Writing 1 to bit 0 clears every event counter, including the events
+       of that cycle
+   * - 0x100 + 0x100 *T* + 8 *i*
+     - ``CNT`` *i* ``_LO``
+     - RO
+     - 0
+     - Bits 31:0 of counter *i* of thread *T*
+   * - 0x104 + 0x100 *T* + 8 *i*
+     - ``CNT`` *i* ``_HI``
+     - RO
+     - 0
+     - Bits 47:32 of counter *i* of thread *T*, through the holding
+       register as for ``hlv_top``
+
+The counters are 48 bits, wrap, and are read as those of ``hlv_top``: a read
+sees the events of cycles up to two cycles before it. An error bit set in
+cycle *c* reads as 1 from *c* + 1.
+
+.. list-table:: Replay event counters, index *i*
+   :header-rows: 1
+   :widths: 6 20 74
+
+   * - *i*
+     - Name
+     - Counts, in the cycle given
+   * - 0
+     - ``GRANTED``
+     - Tokens granted (dispatch cycle)
+   * - 1
+     - ``CORRECT``
+     - Counted correct verdicts (match cycle)
+   * - 2
+     - ``MISPREDICTED``
+     - Counted mispredict verdicts (match cycle)
+   * - 3
+     - ``DROPPED_PENDING``
+     - Verdicts dropped as pending (match cycle)
+   * - 4
+     - ``DROPPED_FREED``
+     - Verdicts dropped as freed (match cycle)
+   * - 5
+     - ``REQUESTED``
+     - Valid request slots, each cycle
+   * - 6
+     - ``ACCEPTED``
+     - Accepted requests, including those of entries squashed in that cycle
+   * - 7
+     - ``REFETCH``
+     - Refetch reports presented
+   * - 8
+     - ``BARRIER``
+     - Cycles with a valid barrier
+   * - 9
+     - ``NO_TOKEN``
+     - Loads dispatched as consuming a prediction that got no token
+   * - 10
+     - ``ERRORS``
+     - Protocol errors of every kind, in the cycle the error bit is set
+
+Replay rates and latencies
+--------------------------
+
+.. list-table:: Rates and latencies
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Dispatches, issue reports and verdicts per cycle
+     - 4, 6 and 3, never stalled
+   * - Barrier after a mispredict verdict in *v*
+     - Valid in *v* + 1
+   * - First request of a mispredict in *v* whose match marks an entry, the
+       thread having no other pending entry
+     - Presented in *v* + 3
+   * - Requests per cycle, a thread with at least four candidates in its
+       range, the core always ready
+     - 4 sustained
+   * - Requests per cycle, each thread with pending entries
+     - At least one in every cycle in which both have candidates
+
+Where replay requests meet
+--------------------------
+
+.. list-table:: Outcomes of replay transfers that meet in one cycle
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Outcome
+   * - Verdict freeing token *k* and a dispatch reading a source whose vector
+       holds *k*
+     - The dispatched vector is written without *k*
+   * - Two verdicts of one thread
+     - Both take effect; their matches and column clears are combined
+   * - Verdict in its match cycle and an issue report of a dependent
+     - The dependent counts as issued for the match and becomes pending
+   * - A flush and a verdict of a squashed load in its first or match cycle
+     - The verdict has no effect and no count
+   * - Acceptance and an issue report of the same entry
+     - The acceptance wins: the execution is void, the entry is not issued
+   * - Acceptance of a producer and an issue report reading its destination
+     - The reader sees the stale bit at the start of the cycle and becomes
+       pending; the destination is clean at the end of the cycle
+   * - Acceptance and a match of the same entry
+     - The acceptance wins: the entry is neither pending nor issued
+   * - Issue report in the cycle after its own dispatch
+     - The report sees the entry and registers as written by the dispatch
+   * - A dispatch reallocating a register that a match marks
+     - The dispatch wins: the register is not stale
+   * - A token freed and a grant in one cycle
+     - The grant takes another token; the freed one can be granted from the
+       next cycle and is counted in the next cycle's credit
+   * - Acceptance and a flush that squashes the entry
+     - No effect on the entry or its destination; still counted in
+       ``ACCEPTED``
+   * - Verdict and acceptance of the same load in one cycle
+     - The verdict is dropped as pending (the entry was pending at the start
+       of *v*)
+   * - Two mispredicts of one thread in consecutive cycles
+     - The barrier takes the older id; each match runs in its own cycle
+   * - Dispatch into an entry whose token is live
+     - The old token is freed; a grant to the new load takes a token free at
+       the start of the cycle
+   * - ``CTRL`` write and a dispatch, same cycle
+     - The credit of that cycle still applies; the mode counts from the
+       next cycle
