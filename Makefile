@@ -4,13 +4,14 @@ SHELL := /bin/bash
 ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 RTL_FILES := $(shell cat rtl/hlv.f)
+REPLAY_FILES := $(shell cat rtl/hlv_replay.f)
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
 CHECKS := lint test elab formal mutants coverage
 
-.PHONY: ci $(CHECKS) synth pnr gls workloads targets clean
+.PHONY: ci $(CHECKS) synth pnr gls workloads targets model clean
 
 # Run the checks side by side with make -k -j -O ci, as .ci/run does
 ci: $(CHECKS)
@@ -26,6 +27,14 @@ lint:
 	slang -q -f rtl/hlv.f --top hlv_top
 	@echo "lint: slang hlv_top_layout"
 	slang -q -f rtl/hlv.f syn/hlv_top_layout.sv --top hlv_top_layout
+	@echo "lint: verilator hlv_replay_top"
+	$(VERILATOR_LINT) -f rtl/hlv_replay.f --top-module hlv_replay_top
+	@echo "lint: verilator hlv_replay_top_layout"
+	$(VERILATOR_LINT) -f rtl/hlv_replay.f syn/hlv_replay_top_layout.sv --top-module hlv_replay_top_layout
+	@echo "lint: slang hlv_replay_top"
+	slang -q -f rtl/hlv_replay.f --top hlv_replay_top
+	@echo "lint: slang hlv_replay_top_layout"
+	slang -q -f rtl/hlv_replay.f syn/hlv_replay_top_layout.sv --top hlv_replay_top_layout
 	@echo "lint: passed"
 
 test:
@@ -45,14 +54,24 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	  stat"
 	@grep -A3 "Number of cells" $(BUILD)/elab/yosys.log | head -4
+	@# The engine's 512-register decoders unroll past slang's default limit
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys_replay.log -p "\
+	  read_slang -D SYNTHESIS --unroll-limit=65536 $(REPLAY_FILES) --top hlv_replay_top; \
+	  hierarchy -check -top hlv_replay_top; proc; flatten; opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  stat"
+	@grep -A3 "Number of cells" $(BUILD)/elab/yosys_replay.log | head -4
 	@echo "elab: passed"
 
+# Synthesize one top at full size: make synth, or make synth SYNTH_TOP=hlv_replay_top
+SYNTH_TOP ?= hlv_top
 synth:
-	@mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(ROOT)/syn/config.mk synth
-	cd $(BUILD)/synth && DESIGN_NAME=hlv_top HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) openroad -no_init -exit \
-	  $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	cd $(BUILD)/synth/$(SYNTH_TOP) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(SYNTH_TOP) synth
+	cd $(BUILD)/synth/$(SYNTH_TOP) && DESIGN_NAME=$(SYNTH_TOP) HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	  openroad -no_init -exit $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
 
 # Lay out each unit at the layout configuration, then check every unit
 PNR_UNITS ?= hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue hlv_train_walk \
@@ -83,6 +102,10 @@ mutants:
 
 formal:
 	BUILD_DIR=$(BUILD)/formal formal/run.sh
+
+# Murphi models of the replay protocol, outside CI
+model:
+	BUILD_DIR=$(BUILD)/model model/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -442,16 +442,18 @@ match is one AND-OR per entry and per register over the vector and the mask,
 gated by the issued bit or an issue report of the same cycle, so it is about
 one 32-bit add deep.
 
-The barrier is a register per thread. Its keep term uses a registered OR of
-the thread's pending bits and the verdict stage, so the wide OR of the
-pending bits never meets the match in one cycle.
+The barrier is a register per thread. Its keep term is an OR of the
+thread's pending flops and the verdict stage, so the wide OR of the pending
+bits never meets the match in one cycle. It holds the id after the
+mispredicted load, so that it stays comparable with every id in flight
+after the load commits.
 
 The select works in two stages. In *c* - 1 it ORs the pending bits of every
 aligned group, splits the barrier's group at the barrier index, removes the
 entries shown in *c* - 1 and picks the first range in age order with a
-rotating priority encoder. The range is registered. In *c* it takes the first
-four pending entries of that range and splits the slots between the
-threads. Every request is a function of flops, so no input reaches
+rotating priority encoder that finds the first two ranges. The two ranges
+are registered. In *c* it takes the first four pending entries of the two
+ranges and splits the slots between the threads. Every request is a function of flops, so no input reaches
 ``request_o`` in the same cycle.
 
 Replay timing

@@ -253,3 +253,188 @@ of ``make test``. The Verification document says what each test checks.
        granted once, against the ports taken by the walk and by urgent
        updates that do not share.
      - ``urgent_walk_meets_urgent_update``, ``random_shared_contention``
+
+Selective-replay engine
+-----------------------
+
+The plan of the selective-replay engine was reviewed in the same way before
+its RTL was written, and its findings R1 to R14 below are numbered within
+this section. The specification written from the fixed plan changed it in a
+few places (the drop rule of verdicts, the barrier's keep term, rule C9, the
+two-stage select and a token table without destinations), and that revision
+was reviewed again before the units were integrated, which found E1 to E8.
+A name in the last column is a test of ``dv/replay/tests_directed.list`` or
+``dv/replay/tests.list``, run by ``dv/replay/run.sh`` in ``make test``.
+
+.. list-table:: Findings of the engine's reviews
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A consumer of a predicted load issued and was then squashed by a
+       flush. The load's mispredict still marked the squashed entry
+       pending, so the barrier never dropped, and a flush meeting a verdict
+       in flight freed its token twice.
+     - Serious
+     - A valid bit per entry, cleared by the flush, gates every mark,
+       selection and acceptance. Verdict stages carry thread and ROB id and
+       are dropped when squashed. Tokens are freed only through their live
+       bit.
+     - ``r1_squashed_consumer``, ``meet_flush_verdict_match``
+   * - R2
+     - A replayed producer fed a store whose data a younger load had taken
+       by forwarding. The load and its consumers had empty vectors and
+       committed the old data.
+     - Serious
+     - Rule C6: a replayed store is a new store execution for memory
+       ordering, and a replayed branch resolves again.
+     - ``r2_replayed_store``, ``random_both`` (the core model flushes the
+       loads that C6 names)
+   * - R3
+     - A load whose address came from a mispredicted value loaded a value
+       equal to its prediction by chance. Its correct verdict freed its
+       token, and its consumer lost the dependence before the load's
+       replay loaded another value.
+     - Serious
+     - A verdict of a pending load is dropped and its token stays live.
+       Void executions give no verdict. A verdict whose token is already
+       freed is dropped as an event.
+     - ``r3_pending_load_verdict``
+   * - R4
+     - The engine was reset in mid-replay while the core ran on, so pending
+       bits and the barrier were lost and dependents committed wrong values.
+     - Serious
+     - Rule C8, which E2 made stricter.
+     - ``r4_reset_mid_replay``, ``random_reset``
+   * - R5
+     - A predicted load and its dependent committed in the verdict cycle,
+       before the barrier rose. A replay accepted in the cycle of a new
+       selection counted that selection as the re-execution.
+     - Serious
+     - Rule C2 (commit no earlier than the cycle after the verdict) and
+       rule C3 (every execution selected up to the acceptance is void; the
+       acceptance wins over a same-cycle issue report).
+     - ``r5_accept_wins_over_issue``, ``meet_accept_and_issue``
+   * - R6
+     - A consumer selected in the match cycle escaped both the match and the
+       stale check.
+     - Minor
+     - The match counts the selections of its own cycle.
+     - ``r6_select_in_match_cycle``, ``meet_match_and_issue``
+   * - R7
+     - The credit showed 4 in two cycles before the first cycle's grants
+       were counted, so the last four marked loads got no token.
+     - Minor
+     - The credit of a cycle counts every grant and free of the previous
+       cycle.
+     - ``r7_credit_after_grants``, ``meet_token_freed_and_granted``
+   * - R8
+     - An instruction that read only a load's prediction was replayed after
+       the mispredict of a load that fed the first load's address, so
+       "only value-dependent instructions" was wrong as worded.
+     - Minor
+     - The claim is dependence through registers on a load that was
+       mispredicted or replayed.
+     - ``r8_dependence_through_registers``
+   * - R9
+     - All four slots showed thread 0 while the core held them not ready,
+       so thread 1 waited.
+     - Minor
+     - Slots are picked afresh every cycle, and each thread with candidates
+       gets a slot.
+     - ``r9_threads_take_turns``, ``hold_both_threads``
+   * - R10
+     - After ROB wrap-around, consumers with low indices were always picked
+       ahead of their producer with a high index.
+     - Minor
+     - Oldest first from the barrier.
+     - ``r10_oldest_first_after_wrap``
+   * - R11
+     - The dispatch read split over two cycles let the next group read a
+       register before the previous group's write.
+     - Minor
+     - Vectors are read and bypassed in the dispatch cycle. The table write
+       of a vector may land a cycle later, and every reader merges it.
+     - ``r11_dispatch_bypass``, ``meet_issue_after_dispatch``
+   * - R12
+     - An eliminated move reported as a destination cleared the state of
+       the register it shares.
+     - Minor
+     - Rule C7: a reported destination is newly allocated.
+     - ``r12_no_destination``
+   * - R13
+     - The predictor's mispredict report names only the oldest mispredict of
+       a thread, so wired to the verdict port it would never free tokens.
+     - Minor
+     - The core compares values and gives a verdict for every execution.
+     - ``r13_verdict_every_execution``
+   * - R14
+     - Withdrawing a request in the flush cycle put a path from the flush
+       through an age compare to the request outputs.
+     - Minor
+     - The core ignores a request of a squashed entry in the flush cycle,
+       and the engine withdraws it in the next cycle.
+     - ``r14_request_withdrawn_after_flush``
+   * - E1
+     - A barrier held the id of its mispredicted load after the load
+       committed. With 256 instructions in flight, a flush at the id 256
+       younger "squashed" the barrier by the wrap-bit compare and a pending
+       consumer committed.
+     - Serious
+     - The barrier holds the id after the load, and nothing at or younger
+       than it commits.
+     - ``barrier_full_window``
+   * - E2
+     - A load's mispredict marked a consumer, the load committed, and the
+       engine was reset. Rule C8 flushed after the oldest uncommitted
+       predicted load, which no longer existed, and the consumer committed.
+     - Serious
+     - Rule C8: the core squashes every uncommitted instruction when
+       ``ready_o`` falls and dispatches nothing until it rises.
+     - ``r4_reset_mid_replay``, ``random_reset``
+   * - E3
+     - Register vectors and issued bits kept their values over a reset. A
+       register reallocated while the engine was in reset was marked stale
+       by a later match and never cleared, so its readers replayed forever.
+     - Serious
+     - Reset clears every register's vector, own token, issued and stale
+       bits.
+     - ``reset_clears_registers``
+   * - E4
+     - A squashed load's execution gave a verdict after the flush, when its
+       ROB id had been reused by a new predicted load, and freed the new
+       load's token.
+     - Serious
+     - Rule C9: an execution of a squashed instruction gives no verdict
+       after the flush cycle.
+     - ``random_flushes`` (the core model follows the rule)
+   * - E5
+     - The architecture described the barrier's keep term as a registered OR
+       of the pending bits, which would drop the barrier one cycle early.
+     - Minor
+     - The keep term is the OR of the pending flops.
+     - ``latency_barrier``, ``random_both``
+   * - E6
+     - Instructions dispatched while ``ready_o`` was low, and predicted loads
+       that survived rule C8, raised protocol errors after the reset.
+     - Minor
+     - Rule C8 as in E2.
+     - ``random_reset``
+   * - E7
+     - With five pending entries in each of four groups, one range per cycle
+       gave 4, 1, 4, 1 requests.
+     - Minor
+     - Stage 1 picks the first two ranges.
+     - ``rate_requests_two_ranges``
+   * - E8
+     - A load's counted verdict, its commit and the reuse of its ROB index
+       in one cycle counted a protocol error.
+     - Minor
+     - No ``ERR_OVERWRITE`` when a counted verdict or the flush of the cycle
+       frees the token.
+     - ``meet_reuse_index_verdict_cycle``

@@ -916,11 +916,13 @@ While ``ready_o`` is low, every input transfer is ignored, every output is
 zero (no request, barrier, refetch report or credit) and an APB transfer
 waits because ``pready_o`` follows ``ready_o``.
 
-After a reset every token is free, no entry is valid or pending, no
-register is stale, no barrier is raised, the registers hold their reset
-values and the counters are zero. The tables need no sweep, because every
-field that matters is either reset or written at dispatch. A verdict or
-request in flight at the reset is lost, so the core must follow rule C8.
+After a reset every token is free, no entry is valid or pending, every
+register has an empty vector, no own token and clear issued and stale bits,
+no barrier is raised, the registers hold their reset
+values and the counters are zero. The register table is reset because a
+register that is read after the reset may never be written by a dispatch
+that the engine sees. A verdict or request in flight at the reset is lost,
+so the core must follow rule C8.
 
 In this chapter, cycle *c* is the cycle in which a transfer is presented at
 the ports. The engine samples it at the rising edge that ends *c*, and the
@@ -1107,7 +1109,8 @@ as a protocol error (see `Replay errors and modes`_).
        until it re-executes. A replayed load returns its loaded value and does
        not consume its prediction again, but it gives a verdict.
    * - C4
-     - Nothing younger than a valid commit barrier of its thread commits. A
+     - No instruction at or younger than a valid commit barrier of its
+       thread commits. A
        load is dispatched as consuming a prediction only within the credit of
        its thread in that cycle, except in refetch-only mode.
    * - C5
@@ -1123,18 +1126,23 @@ as a protocol error (see `Replay errors and modes`_).
      - A reported destination is a newly allocated register. An eliminated
        move is dispatched with no destination.
    * - C8
-     - When ``ready_o`` falls, the core flushes, in each thread, everything
-       younger than its oldest uncommitted load that consumed a prediction,
-       and recovers every mispredict by refetch until ``ready_o`` rises.
+     - When ``ready_o`` falls, the core squashes every uncommitted
+       instruction of both threads, and it dispatches nothing until
+       ``ready_o`` rises. The engine's reset loses every pending bit, barrier
+       and token, so no instruction that the engine tracked may commit
+       after it.
    * - C9
      - An instruction is selected no earlier than the cycle after its
-       dispatch, and never after the cycle in which a flush squashes it.
+       dispatch, and never after the cycle in which a flush squashes it. An
+       execution of a squashed instruction gives no verdict after the flush
+       cycle. No instruction of a thread is dispatched in a cycle in which
+       that thread is flushed.
 
 State
 -----
 
-The engine keeps, for each thread, a table of 16 tokens (live bit, ROB id
-and destination of the load), and for each thread a window of 256 entries
+The engine keeps, for each thread, a table of 16 tokens (live bit and ROB
+id of the load), and for each thread a window of 256 entries
 indexed by the ROB index. An entry holds a valid bit, the wrap bit of its ROB
 id, its input vector, its destination, whether it was dispatched as
 consuming a prediction, whether it ever had a token, an issued bit and a
@@ -1175,9 +1183,12 @@ order within a thread:
   error (``ERR_NO_CREDIT``).
 - The entry at the ROB index is written: valid, wrap bit, input vector,
   destination, ``predicted``, had-token (set when a token was granted),
-  issued and pending cleared. If a live token of the thread belongs to a load
-  with that ROB index, that token is freed with its column clear and a
-  protocol error is counted (``ERR_OVERWRITE``).
+  issued and pending cleared. If a token of the thread that is live at the
+  start of *d* belongs to a load with that ROB index, that token is freed
+  with its column clear, and a protocol error is counted
+  (``ERR_OVERWRITE``) unless a counted verdict or the flush of *d* frees it
+  too. A counted verdict in *d* lets the core commit the load in *d* and
+  reuse its index at once.
 - The destination register, if any, is written: the thread, the input
   vector, the own token if one was granted, issued and stale cleared. A
   dispatch wins over every other update of that register in *d*.
@@ -1188,10 +1199,11 @@ Issue reports
 An issue report in cycle *c* of a valid entry that a flush in *c* does not
 squash and that is not accepted in *c* does this at the end of *c*:
 
-- The entry's issued bit is set, and so is the issued bit of its
-  destination register.
-- If any valid source register is stale at the start of *c*, the entry
-  becomes pending and its destination register becomes stale.
+- The entry's issued bit is set, and so is the issued bit of the
+  destination register named in the report.
+- If any valid source register named in the report is stale at the start
+  of *c*, the entry becomes pending and that destination register becomes
+  stale.
 
 An issue report of an entry that is not valid at the start of *c* (or whose
 wrap bit differs) is ignored and counted as a protocol error
@@ -1205,7 +1217,9 @@ A verdict presented in cycle *v* is ignored if a flush in *v* squashes its
 load. Otherwise the engine looks for a live token of the thread whose load
 has the verdict's ROB id, and the verdict goes to the match cycle
 *m* = *v* + 1, where it is dropped with no effect and no count if a flush in
-*m* squashes its load. A verdict that survives has exactly one outcome:
+*m* squashes its load. The entry's valid, wrap, predicted and had-token bits
+are those at the start of *v*. A verdict that survives has exactly one
+outcome, the first row of the table that applies:
 
 .. list-table:: Outcome of a verdict
    :header-rows: 1
@@ -1254,8 +1268,12 @@ load's destination vector, or by the stale bit of that destination.
 Commit barrier
 --------------
 
-``barrier_o[T]`` tells the core that nothing of thread *T* younger than its
-ROB id may commit. It is a register, computed at the end of each cycle *c*:
+``barrier_o[T]`` tells the core that no instruction of thread *T* at or
+younger than its ROB id may commit. Its ROB id is that of the instruction
+after the oldest mispredicted load that raised it (the load's id plus one,
+with the carry into the wrap bit), so the load itself may commit and the id
+stays within 256 of every instruction in flight. The barrier is a register,
+computed at the end of each cycle *c*:
 
 - A thread keeps its barrier when it is valid in *c*, the flush of *c* does
   not squash its ROB id, and either some entry of *T* is pending at the start
@@ -1264,11 +1282,12 @@ ROB id may commit. It is a register, computed at the end of each cycle *c*:
 - Every mispredict verdict of *T* presented in *c* and not squashed by the
   flush of *c* raises the barrier, whatever its outcome will be.
 - The barrier of *c* + 1 is valid if it is kept or raised, and its ROB id is
-  the oldest of the raising verdicts' ids and, if kept, the old id.
+  the oldest of the raising verdicts' ids plus one and, if kept, the old
+  id.
 
 The barrier is therefore up in *v* + 1 for a mispredict in *v*, and stays
-up while anything of its thread is pending. Every pending entry is younger
-than the barrier of its thread.
+up while anything of its thread is pending. Every pending entry is at or
+younger than the barrier of its thread.
 
 Refetch report
 --------------
@@ -1299,13 +1318,14 @@ end of its aligned group of 16, the following aligned groups of 16 in index
 order with wrap-around, and last the entries of the barrier's group below
 its index. Without a barrier the order starts at index 0.
 
-1. In *c* - 1 the engine picks, for each thread, the first range that holds
-   an entry pending at the start of *c* - 1 and not shown in *c* - 1. The
-   barrier of *c* - 1 sets the order.
-2. In *c* its candidates are the entries of that range pending at the start
-   of *c*, lowest index first, at most four.
+1. In *c* - 1 the engine picks, for each thread, the first two ranges that
+   hold an entry pending at the start of *c* - 1 and not shown in *c* - 1.
+   The barrier of *c* - 1 sets the order.
+2. In *c* its candidates are the entries of those ranges pending at the
+   start of *c*, the first range before the second and lowest index first
+   within a range, at most four.
 3. The priority thread alternates every cycle, thread 0 in the first cycle
-   after reset. When both threads have candidates, the priority thread takes
+   in which ``ready_o`` is high. When both threads have candidates, the priority thread takes
    up to three slots and the other thread the remaining slots. When one
    thread has candidates, it takes up to four.
 
@@ -1484,8 +1504,8 @@ Replay rates and latencies
        thread having no other pending entry
      - Presented in *v* + 3
    * - Requests per cycle, a thread with at least four candidates in its
-       range, the core always ready
-     - 4 sustained
+       first two ranges, the core always ready
+     - 4 in every such cycle
    * - Requests per cycle, each thread with pending entries
      - At least one in every cycle in which both have candidates
 
@@ -1528,10 +1548,69 @@ Where replay requests meet
      - The verdict is dropped as pending (the entry was pending at the start
        of *v*)
    * - Two mispredicts of one thread in consecutive cycles
-     - The barrier takes the older id; each match runs in its own cycle
+     - The barrier takes the older load's id plus one; each match runs in its
+       own cycle
    * - Dispatch into an entry whose token is live
      - The old token is freed; a grant to the new load takes a token free at
        the start of the cycle
    * - ``CTRL`` write and a dispatch, same cycle
      - The credit of that cycle still applies; the mode counts from the
        next cycle
+
+Protocol models
+---------------
+
+The replay rules were model-checked in Murphi before the RTL was written.
+``make model`` runs both models with rumur (outside CI), each under a limit
+of five minutes. ``model/replay_protocol.m`` is the protocol between the
+engine and an abstract core at the transaction level: thread 0 has four
+instructions and two tokens, thread 1 one mispredicted load, and loads,
+stores with forwarding, flushes, commits, acceptances and engine resets
+happen in any order. ``model/replay_pipeline.m`` is the engine cycle by
+cycle, with the token, register and entry tables, the verdict stage, the
+barrier, the two select ranges and two ports of each kind. Both check that
+every committed instruction read correct values only, that every replay is
+explained by a mispredicted or replayed load reached through registers,
+that tokens are neither lost nor duplicated, that nothing pending commits,
+and that both threads can always drain.
+
+.. list-table:: Results of make model
+   :header-rows: 1
+   :widths: 20 16 16 12 36
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Left out
+   * - ``replay_protocol``
+     - 1,670,932
+     - 13,065,258
+     - 79 s
+     - Cycle timing, ROB id wrap, the modes, more than one source or a
+       source other than the previous instruction, store addresses from
+       registers, loads that run ahead of an older store's data, correct
+       predictions in thread 1
+   * - ``replay_pipeline``
+     - 1,066,684
+     - 2,749,088
+     - 240 s
+     - A fourth entry, ROB id wrap, engine reset and the modes, stores,
+       flushes of thread 1 other than refetch, more than one source or a
+       source other than the previous entry, commits held back by the core
+
+The models found one fault. Rule C8 first flushed only after the oldest
+uncommitted load that consumed a prediction. A load's mispredict marked a
+consumer, the load committed in the next cycle and the engine was then
+reset, so nothing was flushed and the consumer committed a value computed
+from the prediction. Rule C8 now squashes every uncommitted instruction.
+The case and a second one that confirms the match of selections in the
+match cycle are directed tests (``murphi_ce1_reset_after_commit`` and
+``murphi_ce2_match_cycle_selection``).
+
+Writing the models required these decisions, which the rules above
+include: the register table is cleared by reset, no thread is dispatched in
+its flush cycle, the select ranges are taken from the barrier of the cycle
+in which they are chosen, a slot that the priority thread leaves goes to the
+other thread only up to its candidates, and a verdict of an execution that
+read a wrong address may have either outcome.

@@ -6,16 +6,29 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 HLV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+export SDC_FILE = $(HLV_ROOT)/syn/constraint.sdc
+
+# The selective-replay engine has a file list of its own and no macros
+# It keeps its default configuration unless REPLAY_LAYOUT is set.
+ifneq ($(filter hlv_replay%,$(DESIGN_NAME)),)
+export VERILOG_FILES = $(addprefix $(HLV_ROOT)/,$(shell cat $(HLV_ROOT)/rtl/hlv_replay.f))
+export VERILOG_DEFINES = -D SYNTHESIS
+# The 512-register decoders unroll past slang's default limit
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+ifneq ($(REPLAY_LAYOUT),)
+export VERILOG_TOP_PARAMS = Cfg hlv_replay_pkg::HlvReplayCfgLayout
+endif
+else
 export VERILOG_FILES = $(addprefix $(HLV_ROOT)/,$(shell cat $(HLV_ROOT)/rtl/hlv.f)) \
                        $(HLV_ROOT)/syn/hlv_top_layout.sv
 export VERILOG_DEFINES = -D SYNTHESIS -D HLV_MACROS
-export SDC_FILE = $(HLV_ROOT)/syn/constraint.sdc
 
 # Lay out every unit at the layout configuration
 # hlv_top keeps its default configuration for the full-size synthesis, and a
 # unit without a Cfg parameter ignores the override.
 ifneq ($(DESIGN_NAME),hlv_top)
 export VERILOG_TOP_PARAMS = Cfg hlv_pkg::HlvCfgLayout
+endif
 endif
 
 export SYNTH_HDL_FRONTEND = slang
