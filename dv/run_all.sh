@@ -8,10 +8,10 @@ coverage=${COVERAGE_DIR:-}
 cd "$root"
 mkdir -p "$build"
 
-suites=(dv/unit/vpq/run.sh dv/unit/train/run.sh dv/run_tests.sh dv/trace/run.sh)
+suites=(dv/unit/vpq/run.sh dv/unit/train/run.sh dv/run_tests.sh dv/trace/run.sh dv/replay/run.sh)
 
 # Suites built with coverage; the trace runs only measure the targets
-covered=(vpq train top)
+covered=(vpq train top replay)
 total_passed=0
 total_failed=0
 status=0

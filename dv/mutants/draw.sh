@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draw the mutant lines and their faults
 #
-# Run once. It appends to mutants.tsv and never rewrites existing rows.
+# Run once per block (BLOCK=predictor or BLOCK=replay). It appends to
+# mutants.tsv and never rewrites existing rows.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -10,10 +11,17 @@ count=${1:-30}
 seed=${SEED:-hlv-mutants}
 cd "$root"
 
-units=(rtl/hlv_lookup.sv rtl/hlv_lookup_arb.sv rtl/hlv_conf.sv rtl/hlv_table.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv
-  rtl/hlv_train.sv rtl/hlv_train_queue.sv rtl/hlv_train_lane.sv rtl/hlv_train_update.sv
-  rtl/hlv_train_walk.sv rtl/hlv_train_snoop.sv rtl/hlv_alloc.sv rtl/hlv_ctx.sv
-  rtl/hlv_ctx_walk.sv rtl/hlv_ctx_counters.sv)
+block=${BLOCK:-predictor}
+
+if [ "$block" = replay ]; then
+  units=(rtl/hlv_replay_token.sv rtl/hlv_replay_rename.sv rtl/hlv_replay_window.sv
+    rtl/hlv_replay_verdict.sv rtl/hlv_replay_select.sv rtl/hlv_replay_ctx.sv rtl/hlv_replay_counters.sv)
+else
+  units=(rtl/hlv_lookup.sv rtl/hlv_lookup_arb.sv rtl/hlv_conf.sv rtl/hlv_table.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv
+    rtl/hlv_train.sv rtl/hlv_train_queue.sv rtl/hlv_train_lane.sv rtl/hlv_train_update.sv
+    rtl/hlv_train_walk.sv rtl/hlv_train_snoop.sv rtl/hlv_alloc.sv rtl/hlv_ctx.sv
+    rtl/hlv_ctx_walk.sv rtl/hlv_ctx_counters.sv)
+fi
 
 # List candidate lines of logic ahead of the assertions, one operator each
 candidates() {
@@ -62,6 +70,8 @@ mutate() {
 # Name the test run against each unit
 test_for() {
   case $1 in
+    rtl/hlv_replay_ctx.sv | rtl/hlv_replay_counters.sv) echo "replay:$REPLAY_CTX_TESTS" ;;
+    rtl/hlv_replay_*.sv) echo "replay:$REPLAY_TESTS" ;;
     rtl/hlv_vpq.sv | rtl/hlv_validate.sv) echo "unit_vpq" ;;
     rtl/hlv_train*.sv | rtl/hlv_alloc.sv) echo "unit_train" ;;
     rtl/hlv_ctx_counters.sv) echo "top:counters_vs_model|smoke" ;;

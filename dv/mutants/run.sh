@@ -9,7 +9,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD_DIR:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-6}
-selected=${MUTANT_TESTS:-unit_vpq unit_train top}
+selected=${MUTANT_TESTS:-unit_vpq unit_train top replay}
 mkdir -p "$build"
 
 run_one() {
@@ -42,6 +42,7 @@ PY
     unit_vpq) command=("$work/dv/unit/vpq/run.sh") ;;
     unit_train) command=("$work/dv/unit/train/run.sh") ;;
     top:*) command=("$work/dv/run_tests.sh" "${test#top:}") ;;
+    replay:*) command=("$work/dv/replay/run.sh" "${test#replay:}") ;;
   esac
   # Run a mutant's tests one at a time, because the mutants already run side by
   # side, and stop at the first failure, which decides the row
@@ -70,8 +71,8 @@ export root build
 rows=$(mktemp)
 for pass in top unit; do
   grep '^M' "$table" | while IFS=$'\t' read -r id kind file line test old new; do
-    [ "$pass" = top ] && [ "${test%%:*}" != top ] && continue
-    [ "$pass" = unit ] && [ "${test%%:*}" = top ] && continue
+    [ "$pass" = top ] && [ "${test%%:*}" != top ] && [ "${test%%:*}" != replay ] && continue
+    [ "$pass" = unit ] && { [ "${test%%:*}" = top ] || [ "${test%%:*}" = replay ]; } && continue
     for wanted in $selected; do
       if [ "${test%%:*}" = "$wanted" ]; then
         printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
