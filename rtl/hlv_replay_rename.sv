@@ -45,12 +45,25 @@ module hlv_replay_rename
     $error("hlv_replay_rename: %0d register bits, 1 to %0d supported", RegisterBits, PregIdBits);
   end
 
-  // Register id and token decoders. The whole port id is compared, so an id with upper bits
-  // set selects no register at a reduced configuration.
+  // Register id and token decoders. A register id is decoded in two halves, so that the
+  // many decoders of the table share small predecodes instead of a full compare per
+  // register. The whole port id is checked, so an id with upper bits set selects no
+  // register at a reduced configuration.
+  localparam int unsigned LowBits = RegisterBits / 2;
+  localparam int unsigned HighBits = RegisterBits - LowBits;
+
   function automatic register_set_t register_onehot(preg_id_t id);
+    logic [(1 << LowBits)-1:0] low;
+    logic [(1 << HighBits)-1:0] high;
+    logic in_range;
     register_set_t onehot;
+    low = '0;
+    high = '0;
+    low[id[LowBits-1:0]] = 1'b1;
+    high[id[RegisterBits-1:LowBits]] = 1'b1;
+    in_range = (32'(id) >> RegisterBits) == 0;
     for (int unsigned register = 0; register < Registers; register++) begin
-      onehot[register] = 32'(id) == register;
+      onehot[register] = in_range && low[register&((1<<LowBits)-1)] && high[register>>LowBits];
     end
     return onehot;
   endfunction

@@ -66,10 +66,20 @@ module hlv_replay_verdict
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Decode an index in two halves, so that the decoders share small predecodes
+  localparam int unsigned LowBits = IndexBits / 2;
+  localparam int unsigned HighBits = IndexBits - LowBits;
+
   function automatic entry_vec_t entry_onehot(index_t index);
+    logic [(1 << LowBits)-1:0] low;
+    logic [(1 << HighBits)-1:0] high;
     entry_vec_t onehot;
+    low = '0;
+    high = '0;
+    low[index[LowBits-1:0]] = 1'b1;
+    high[index[IndexBits-1:LowBits]] = 1'b1;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      onehot[entry] = 32'(index) == entry;
+      onehot[entry] = low[entry&((1<<LowBits)-1)] && high[entry>>LowBits];
     end
     return onehot;
   endfunction

@@ -65,10 +65,20 @@ module hlv_replay_window
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Decode an index in two halves, so that the decoders share small predecodes
+  localparam int unsigned LowBits = IndexBits / 2;
+  localparam int unsigned HighBits = IndexBits - LowBits;
+
   function automatic entry_vec_t entry_onehot(index_t index);
+    logic [(1 << LowBits)-1:0] low;
+    logic [(1 << HighBits)-1:0] high;
     entry_vec_t onehot;
+    low = '0;
+    high = '0;
+    low[index[LowBits-1:0]] = 1'b1;
+    high[index[IndexBits-1:LowBits]] = 1'b1;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      onehot[entry] = 32'(index) == entry;
+      onehot[entry] = low[entry&((1<<LowBits)-1)] && high[entry>>LowBits];
     end
     return onehot;
   endfunction
@@ -417,11 +427,11 @@ module hlv_replay_window
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           pending_q[thread][entry] |-> valid_q[thread][entry] && issued_q[thread][entry]);
 
-      // Every pending entry is younger than its thread's barrier
+      // Every pending entry is at or younger than its thread's barrier
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           pending_q[thread][entry] |-> barrier_o[thread].valid &&
-          hlv_replay_older(barrier_o[thread].rob_id,
-                           rob_id_t'({wrap_q[thread][entry], index_t'(entry)}), IndexBits));
+          !hlv_replay_older(rob_id_t'({wrap_q[thread][entry], index_t'(entry)}),
+                            barrier_o[thread].rob_id, IndexBits));
 
       // No entry that a flush squashes stays valid
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -53,7 +53,8 @@ mutate() {
   local op=$1 text=$2
   case $op in
     and-to-or) printf '%s' "${text/&&/||}" ;;
-    or-to-and) printf '%s' "${text/||/&&}" ;;
+    # Escape the ampersands, because bash 5.2 puts the matched text in their place
+    or-to-and) printf '%s' "${text/||/\&\&}" ;;
     eq-to-ne) printf '%s' "$(sed -E 's/([^=!<>])==([^=])/\1!=\2/' <<<"$text")" ;;
     ne-to-eq) printf '%s' "${text/!=/==}" ;;
     drop-not) printf '%s' "${text/if (!/if (}" ;;

@@ -97,6 +97,7 @@ endtask
 task automatic test_reset_clears_registers();
   localparam int StaleRegister = 21;
   localparam int VectorRegister = 57;
+  int unsigned shown_before;
   start_test("reset_clears_registers");
 
   // Make R stale: load 0 mispredicted, producer P of R issued
@@ -129,32 +130,34 @@ task automatic test_reset_clears_registers();
   advance();
 
   // Reset the engine alone
+  shown_before = times_shown(0, 1);
   reset_engine_alone(3);
 
   // First ready cycle: N, readers of R and Q, consumer C of N
-  put_dispatch(0, 0, 60, 1);
-  put_dispatch(0, 1, 61, 0, StaleRegister);
-  put_dispatch(0, 2, 62, 0, VectorRegister);
-  put_dispatch(0, 3, 63, 0, 60);
+  put_dispatch(0, 40, 60, 1);
+  put_dispatch(0, 41, 61, 0, StaleRegister);
+  put_dispatch(0, 42, 62, 0, VectorRegister);
+  put_dispatch(0, 43, 63, 0, 60);
   advance();
   expect_credit(0, 16, "first ready cycle");
   expect_credit(1, 16, "first ready cycle");
   expect_barrier(0, 0, 0, "first ready cycle");
   check(shown_all() == 0, "request in the first ready cycle");
-  put_issue(0, 0);
-  put_issue(0, 1);
-  put_issue(0, 2);
+  put_issue(0, 40);
+  put_issue(0, 41);
+  put_issue(0, 42);
   advance();
-  put_issue(0, 3);
+  put_issue(0, 43);
   advance();
 
   // Mispredict N: only C is replayed
-  put_verdict(0, 0, 1);
+  put_verdict(0, 40, 1);
   advance();
   drain();
-  expect_accepted_once(0, 3, "C");
-  expect_never_shown(0, 1, "reader of R");
-  expect_never_shown(0, 2, "reader of Q");
+  expect_accepted_once(0, 43, "C");
+  expect_never_shown(0, 41, "reader of R");
+  expect_never_shown(0, 42, "reader of Q");
+  check(times_shown(0, 1) == shown_before, "P requested after the reset");
   expect_counter(0, CntGranted, 1, "grant to N");
   expect_counter(0, CntMispredicted, 1, "N counted");
   expect_counter(0, CntAccepted, 1, "only C accepted");
