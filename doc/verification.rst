@@ -647,3 +647,186 @@ Expression and toggle coverage are not collected. The isolation proof works
 at ``hlv_lookup`` with ``hlv_conf`` and ``hlv_alloc``, not at ``hlv_top``,
 and no proof runs at the default size. The known-issues list of the README
 names every check that is missing or unmet.
+
+Selective-replay engine
+=======================
+
+The engine has a testbench of its own in ``dv/replay``, run by
+``dv/replay/run.sh`` as the suite ``replay`` of ``make test``. It drives
+``hlv_replay_top`` at ``HlvReplayCfgDefault`` and checks every output in
+every cycle against one transaction-level reference model. The model, the
+core model and the tests were written from the interface specification
+only. Every module of the engine carries concurrent assertions, and a
+failed assertion fails its test. The replay rules were also model-checked
+in Murphi (``make model``, see the interface specification, section
+"Protocol models").
+
+Replay reference model
+----------------------
+
+The model (``dv/replay/hlv_replay_model.svh``) keeps the token tables, the
+register table, the window entries, the verdict stage, the barriers, the
+refetch reports, the select's two ranges and priority thread, the registers
+and the event counters. Each cycle it compares ``ready_o``, the credits,
+the barriers, the refetch reports and the APB read data, and the set of
+requests of each thread, whose slot positions the specification leaves
+free. It then applies the cycle's transfers in the order of the
+specification: acceptances, issue reports, verdicts in their match cycle,
+flushes, the match, acceptances over matches, dispatches slot by slot,
+column clears, and the verdicts entering the pipeline. Counters are compared
+with the read lag of two cycles that the specification gives.
+
+Core model and end-to-end check
+-------------------------------
+
+The core model (``dv/replay/hlv_replay_core.svh``) generates a program for
+each thread (ALU operations, loads, stores and branches over a few
+architectural registers and addresses), computes every instruction's golden
+result with an in-order interpreter, and runs the program out of order
+under rules C1 to C9. It renames onto the 512 registers, marks loads as
+consuming a prediction within the credit, with a wrong prediction at a set
+rate, selects up to six instructions a cycle, forwards stores to loads,
+gives a verdict for every non-void execution of a predicted load, voids
+executions on an acceptance, repairs replayed stores and branches by
+flushes (C6), refetches after refetch reports, flushes at random, holds the
+request slots not ready at random or for long stretches, and commits in
+order behind the barriers.
+
+At every commit it checks that the instruction's last execution read the
+golden source values, address and memory value, which is the end-to-end
+rule that every committed instruction read actual values only. At the end
+of a test it drains both threads and checks the architectural state,
+progress, that every token came back, and the event counters against its
+own counts of grants, refetches, requests and acceptances. With the engine
+replaced by one that never replays, the end-to-end check fails on every
+mispredict, so it can fail.
+
+Replay tests
+------------
+
+.. list-table:: Random tests of ``dv/replay/tests.list``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``random_both`` (seeds 1 and 2)
+     - Both threads, default rates
+   * - ``random_thread0``
+     - Thread 0 alone
+   * - ``random_backpressure``
+     - Request slots ready at a low rate
+   * - ``random_flushes``
+     - A high rate of flushes
+   * - ``random_rob_wrap``
+     - Up to 256 instructions in flight, ROB ids wrapping many times
+   * - ``random_modes``
+     - ``CTRL.ENABLE`` and ``CTRL.REFETCH_ONLY`` written under traffic
+   * - ``random_reset``
+     - Resets of the engine alone in mid-replay, with the core following C8
+   * - ``random_long_stall``
+     - Request slots held not ready for long stretches with both threads
+       replaying
+
+The directed tests of ``dv/replay/tests_directed.list`` work a case at the
+ports and check its outcome with values worked out from the specification,
+on top of the model's check.
+
+.. list-table:: Directed tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Cases
+   * - ``r1_squashed_consumer`` to ``r14_request_withdrawn_after_flush``
+     - The failing cases of the review findings R1 to R14
+   * - ``barrier_full_window``, ``reset_clears_registers``,
+       ``rate_requests_two_ranges``, ``meet_reuse_index_verdict_cycle``
+     - The failing cases of the revision review findings E1, E3, E7 and E8
+   * - ``murphi_ce1_reset_after_commit``, ``murphi_ce2_match_cycle_selection``
+     - The counterexamples of the protocol models, at the ports
+   * - ``meet_*`` (17 tests besides the one above)
+     - Each row of the specification's table of transfers that meet in one
+       cycle, and a load marked pending in its own match cycle
+   * - ``chain_select_timing``
+     - A chain of dependents selected before, in and after the verdict and
+       match cycles
+   * - ``no_free_token``, ``verdict_without_token``, ``verdict_after_free``,
+       ``slot_reuse_live_token``
+     - No free token, a verdict of an entry that never had a token, verdicts
+       dropped as freed, a slot reused while its token is live
+   * - ``disable_under_traffic``, ``refetch_only_under_traffic``
+     - Mode changes under traffic
+   * - ``hold_both_threads``
+     - Request slots held not ready for 200 cycles with both threads
+       replaying
+   * - ``reset_first_cycle``
+     - Reset alone, and a transfer on every port in the first cycle after it
+   * - ``rate_*``, ``latency_*``
+     - The rates and latencies of the specification
+   * - ``apb_*``
+     - Register map, reset values, ``PSLVERR`` cases, sticky errors,
+       ``CLEAR`` and the holding register
+
+.. list-table:: Rates and latencies measured by the directed tests (``make test``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Specification
+     - Measured
+   * - Dispatches, issue reports and verdicts per cycle
+     - 4, 6, 3
+     - 4.00, 6.00, 3.00
+   * - Barrier after a mispredict verdict
+     - 1 cycle
+     - 1
+   * - First request after a mispredict verdict
+     - 3 cycles
+     - 3
+   * - Requests per cycle, one thread, 64 pending entries
+     - 4
+     - 4.00
+   * - Requests per cycle, five pending entries in each of four groups
+     - 4
+     - 4.00
+   * - Requests per cycle, two threads
+     - 4
+     - 4.00
+   * - Fewest requests of a thread in a cycle while both have candidates
+     - 1
+     - 1
+
+Replay assertions
+-----------------
+
+Among the assertions of the engine's modules, these carry its invariants:
+a token is never granted while live and a free finds a live token
+(``hlv_replay_token``), a surviving verdict has exactly one outcome and
+frees at most once (``hlv_replay_verdict``), every pending entry is valid,
+issued and at or younger than a valid barrier of its thread, and no
+squashed entry stays valid (``hlv_replay_window``), a stale register is
+issued and a dispatched or accepted register is clean
+(``hlv_replay_rename``), a request shows only an entry pending at the start
+of its cycle, never twice, and both threads get a slot when both have
+candidates (``hlv_replay_select``), and no output shows a transfer while
+``ready_o`` is low (``hlv_replay_top``).
+
+Replay mutants
+--------------
+
+Rows M47 to M79 of ``dv/mutants/mutants.tsv`` are the engine's 30
+deliberate test bugs, 15 in control logic and 15 in data logic, drawn by
+``BLOCK=replay dv/mutants/draw.sh``. Each names a regular expression of the
+replay tests. ``dv/replay/run.sh`` runs the directed tests first, so a
+caught row stops within seconds of its build. Three rows drawn first left
+the table: M48, whose fault text the draw script wrote wrong so that it did
+not build, and M52 and M57, whose decoder lines were rewritten. M77 to M79
+were drawn in their place.
+
+Not covered in the engine
+-------------------------
+
+No SymbiYosys proof runs on the engine yet, and its line, branch and cover
+point closure is not set (``make coverage`` counts its lines with the
+rest of the RTL). No gate-level simulation or layout has been run on it.

@@ -21,6 +21,12 @@ positive slack, `make gls`, and `make pnr` for each of the ten units at
 the layout configuration. No known issue is a missing feature, a data
 corruption or a hang.
 
+The repository also holds the first companion block, the selective-replay
+engine `hlv_replay_top` (see the section Selective-replay engine). It is
+not part of release 1.0. Its RTL runs in `make ci`, but it has no proofs,
+layout or gate-level run yet, and its synthesis at full size has not
+finished (see Known issues).
+
 ```
  lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
     |           ^            |           |             |              ^
@@ -141,6 +147,98 @@ Lookups, writebacks, commits and flushes presented while `ready_o` is low
 are ignored. An APB transfer presented then waits, because `pready_o`
 follows `ready_o`.
 
+## Selective-replay engine
+
+`hlv_replay_top` lets the core recover from a value mispredict by
+re-executing only the instructions that consumed the wrong value, directly
+or through other results, instead of flushing everything younger than the
+load. It follows the selective invalidation and parallel validation of
+Moreno, "Using value prediction as a complexity-effective solution to
+improve performance", section 3.2, items d to f. It is usable alone: its
+ports carry instructions, physical registers and ROB ids, and any value
+predictor can feed it.
+
+Each thread has 16 tokens. A load that consumes a prediction takes a token
+at dispatch, and every physical register carries a vector of the tokens its
+value rests on. A mispredict verdict marks, in one step, every issued
+instruction whose vector holds the load's token as pending and every
+affected register as stale. The engine shows the pending instructions on
+four request slots, oldest first from the commit barrier of their thread,
+and the barrier holds back the commit of everything at or behind it until
+they are replayed.
+
+```
+ dispatch x4   credits x2   issue reports x6   verdicts x3     flushes x2
+     |             ^               |                |               |
++----v-------------+----+   +------v--------+  +----v---------------v-----+
+| hlv_replay_token      |   | hlv_replay_   |  | hlv_replay_window        |
+|  16 tokens per thread,|-->| rename        |<-|  2 x 256 entries, match, |
+|  credits, verdict     |   |  512 registers|->|  flushes, acceptances    |
+|  lookup, column clear |-->|  vectors,     |  | hlv_replay_verdict       |
++-----------------------+   |  stale bits   |  |  verdict pipeline,       |
+                            +---------------+  |  barrier, refetch report |
+                                               +----+-----------+---------+
++-----------------------+   pending bits, barriers  |           |
+| hlv_replay_select     |<--------------------------+           v
+|  two-stage choice,    |                            barriers x2, refetch x2
+|  4 request slots      |--> requests x4 (valid, ready)
++-----------------------+
++-----------------------+
+| hlv_replay_ctx        |<-- APB4
+|  registers, counters  |
++-----------------------+
+```
+
+### Engine features
+
+- Four dispatches, six issue reports and three verdicts per cycle, never
+  stalled. The input vector of a dispatch is the OR of its sources'
+  vectors, with bypass inside the group, so a chain of any length is
+  covered in one step.
+- Registered credits per thread, counting every grant and free of the
+  previous cycle.
+- A verdict is matched over the whole window in the cycle after it,
+  including the selections of that cycle, and the commit barrier of its
+  thread is up in that cycle.
+- Four request slots with valid and ready, picked afresh every cycle,
+  oldest first per thread from the barrier, each thread served in every
+  cycle in which both have work. The first request of a verdict in cycle
+  *v* comes in *v* + 3.
+- Flushes, dropped verdicts of pending and freed loads, a refetch report
+  for mispredicted loads that never had a token, sticky protocol error
+  bits, and the modes enable and refetch-only.
+- APB4 registers, 11 event counters of 48 bits per thread, and the C
+  header `sw/hlv_replay_regs.h`.
+
+The core must follow the rules C1 to C9 of the interface specification
+(chapter "Selective-replay engine"), which also gives the ports, the cycle
+behaviour, the registers and the outcome of every pair of transfers that
+meet in one cycle. `doc/architecture.rst` describes the units, and
+`doc/verification.rst` the reference model, the core model and the tests.
+
+| Field of `hlv_replay_cfg_t` | `HlvReplayCfgDefault` | `HlvReplayCfgLayout` | `HlvReplayCfgFormal` |
+| --- | --- | --- | --- |
+| `RobIndexBits` (entries per thread) | 8 (256) | 5 (32) | 3 (8) |
+| `PregBits` (registers) | 9 (512) | 6 (64) | 3 (8) |
+| `Tokens` | 16 | 8 | 2 |
+| `GroupBits` (select group) | 4 (16) | 3 (8) | 1 (2) |
+
+After reset the engine is enabled (`CTRL` = 0x1) and every token is free.
+The transaction structs are type parameters of `hlv_replay_top` with
+defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
+
+### Engine results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Engine tests checked against the reference model and the end-to-end rule | all pass | 56 directed and 9 random runs, all pass | `make test` |
+| Dispatches, issue reports and verdicts per cycle | 4, 6, 3 | 4.00, 6.00, 3.00 | `make test` |
+| Barrier after a mispredict verdict | 1 cycle | 1 | `make test` |
+| First request after a mispredict verdict | 3 cycles | 3 | `make test` |
+| Requests per cycle, one thread with enough pending entries, two threads | 4 | 4.00 | `make test` |
+| Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
+| Synthesis at full size, 400 MHz | positive slack | did not finish (see Known issues) | `make synth SYNTH_TOP=hlv_replay_top` |
+
 ## Building and testing
 
 `make ci` is the test command of the repository. CI calls it through
@@ -151,13 +249,14 @@ mutants. The other targets run outside CI.
 | Command | What it does |
 | --- | --- |
 | `make ci` | `lint`, `test`, `elab`, `formal`, `mutants` and `coverage` |
-| `make lint` | Verilator `-Wall` and slang on the full-size and layout builds |
-| `make test` | Unit testbenches, the top-level tests against the reference model, and the trace runs of `make targets` |
-| `make elab` | Yosys reads the design and checks for latches, loops and bad drivers |
+| `make lint` | Verilator `-Wall` and slang on the full-size and layout builds of both blocks |
+| `make test` | Unit testbenches, the top-level tests against the reference model, the trace runs of `make targets`, and the engine's tests (`dv/replay/run.sh`) |
+| `make elab` | Yosys reads both blocks and checks for latches, loops and bad drivers |
 | `make formal` | SymbiYosys proofs of the required properties at `HlvCfgFormal` |
 | `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
-| `make mutants` | Applies the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the RTL and runs their tests |
-| `make synth` | ASAP7 synthesis of the full-size block at 400 MHz and its timing |
+| `make mutants` | Applies the 60 deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, to copies of the RTL and runs their tests |
+| `make synth` | ASAP7 synthesis of the full-size predictor at 400 MHz and its timing; `make synth SYNTH_TOP=hlv_replay_top` synthesizes the engine |
+| `make model` | The Murphi models of the engine with rumur (Debian package `rumur`), outside CI |
 | `make pnr` | Layout of each unit at `HlvCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
 | `make gls` | The directed test on the RTL, then the X check and the directed test on the synthesized netlist of `hlv_top_layout` in Icarus Verilog |
 | `make targets` | Trace-driven runs that measure the performance targets |
@@ -316,3 +415,17 @@ delays that a zero-delay simulation does not have.
 - Six lines and six branches of `make coverage` count as missed although the
   tests take them. They are early `return` statements inside an `if`, whose
   counter Verilator 5.052 places after the `return`.
+- `make synth SYNTH_TOP=hlv_replay_top` did not finish. The flow maps the
+  engine's register table (`hlv_replay_rename`, whose logic is mostly the
+  twelve dispatch reads of 512 vectors) through ABC as one module. Run twice
+  on the RTL before its register and entry decoders were predecoded, ABC had
+  not finished that module after 75 minutes with the flow's speed script,
+  nor after 25 minutes with its area script (`ABC_AREA=1`), and both runs
+  were stopped. The engine's slack and cells at 400 MHz are therefore not
+  known. Splitting the register table and the window into banks that are
+  synthesized once each is the planned fix.
+- The engine has no SymbiYosys proofs, no line, branch and cover-point
+  closure of its own, no layout and no gate-level simulation yet. Its lines
+  count in `make coverage` with the rest of the RTL.
+- The engine's simulation runs at about 60 cycles per second at `-O0`, so
+  its random tests are kept to 6,000 to 10,000 cycles each.
