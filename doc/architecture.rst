@@ -426,11 +426,19 @@ token.
 Replay pipeline
 ---------------
 
-A dispatch is read and written in its own cycle: the input vector of each
-slot is the OR of up to three register vectors, with the vectors and own
-tokens of older slots of the same thread bypassed, masked by the cycle's
-column clear. Rule C9 of the specification keeps an issue report out of
-the dispatch cycle, so no report meets the write of its own dispatch.
+A dispatch is read in its own cycle: the input vector of each slot is the
+OR of up to three register vectors, with the vectors and own tokens of older
+slots of the same thread bypassed, masked by the cycle's column clear. The
+register's thread, own token, issued and stale bits are written at the end
+of that cycle. Its vector is held in one of four registers and written into
+the table a cycle later, and every reader of the table (the next group's
+reads, the match and the column clear) merges those four registers in, so
+the table write stays off the read path. Rule C9 of the specification keeps
+an issue report out of the dispatch cycle, so no report meets the write of
+its own dispatch.
+
+Each 9-bit register id and 8-bit entry index is decoded from two
+predecoded halves, which the many decoders of a table share.
 
 A verdict takes two cycles. In *v* the token unit compares its ROB id with
 the 16 live tokens of its thread, and the window reads the entry's valid,
