@@ -438,7 +438,8 @@ an issue report out of the dispatch cycle, so no report meets the write of
 its own dispatch.
 
 Each 9-bit register id and 8-bit entry index is decoded from two
-predecoded halves, which the many decoders of a table share.
+predecoded halves, with one AND per register or entry, instead of a full
+compare per register or entry.
 
 A verdict takes two cycles. In *v* the token unit compares its ROB id with
 the 16 live tokens of its thread, and the window reads the entry's valid,

@@ -45,10 +45,10 @@ module hlv_replay_rename
     $error("hlv_replay_rename: %0d register bits, 1 to %0d supported", RegisterBits, PregIdBits);
   end
 
-  // Register id and token decoders. A register id is decoded in two halves, so that the
-  // many decoders of the table share small predecodes instead of a full compare per
-  // register. The whole port id is checked, so an id with upper bits set selects no
-  // register at a reduced configuration.
+  // Register id and token decoders. A register id is decoded from two predecoded halves,
+  // which costs one AND per register instead of a full compare per register. The whole
+  // port id is checked, so an id with upper bits set selects no register at a reduced
+  // configuration.
   localparam int unsigned LowBits = RegisterBits / 2;
   localparam int unsigned HighBits = RegisterBits - LowBits;
 

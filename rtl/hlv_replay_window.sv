@@ -65,7 +65,7 @@ module hlv_replay_window
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decode an index in two halves, so that the decoders share small predecodes
+  // Decode an index from two predecoded halves, one AND per entry
   localparam int unsigned LowBits = IndexBits / 2;
   localparam int unsigned HighBits = IndexBits - LowBits;
 
