@@ -471,14 +471,16 @@ module tb_replay_top;
       int unsigned quiet[NumThreads];
       run_cycles(300 + $urandom % 300);
 
-      // Hold every slot not ready while both threads show requests
+      // Hold every slot not ready from a cycle in which both threads show requests. The
+      // requests are registered, so the ports show this cycle's requests before its inputs.
       waited = 0;
-      seen = '{0, 0};
-      while (!(seen[0] && seen[1]) && waited < 3000) begin
+      while (waited < 3000) begin
+        seen = '{0, 0};
+        for (int s = 0; s < NumSlots; s++)
+          if (request_o[s].valid) seen[request_o[s].thread] = 1;
+        if (seen[0] && seen[1]) break;
         run_cycles(1);
         waited++;
-        for (int s = 0; s < NumSlots; s++)
-          if (last_out.request[s].valid) seen[last_out.request[s].thread] = 1;
       end
       if (seen[0] && seen[1]) both_replaying++;
       core.hold_not_ready = 600 + $urandom % 900;

@@ -292,7 +292,7 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, shared with caps of 2 | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
 | Top-level tests checked against the reference model | every response | every response of all 72 runs | `make test` |
-| Line and branch coverage of the RTL | 90% and 90% | 99.6% and 98.2% | `make coverage` |
+| Line and branch coverage of the RTL, both blocks | 90% and 90% | 99.7% and 98.6% | `make coverage` |
 | Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
 | Formal tasks (11 proofs and 8 cover tasks) | all pass | 19 of 19 | `make formal` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
