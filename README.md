@@ -243,8 +243,11 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 
 `make ci` is the test command of the repository. CI calls it through
 `.ci/run`, which installs the packages it needs and runs `make -k -j 6 -O ci`.
-On an 8-core machine `.ci/run` takes about 30 minutes, most of it in the
-mutants. The other targets run outside CI.
+On an 8-core machine `.ci/run` took about 30 minutes before the engine
+joined it. With the engine's tests and its 30 mutants, whose testbench
+builds take about three minutes each, a run of this state was still in its
+mutants after 45 minutes (see Known issues). The other targets run outside
+CI.
 
 | Command | What it does |
 | --- | --- |
@@ -429,3 +432,6 @@ delays that a zero-delay simulation does not have.
   count in `make coverage` with the rest of the RTL.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
+- `make ci` takes longer than the half hour it aims at, mostly because the
+  60 mutant copies are built one by one (the full run of the last commit
+  but one was still in its mutants after 45 minutes on an 8-core machine).
