@@ -433,5 +433,6 @@ delays that a zero-delay simulation does not have.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
 - `make ci` takes longer than the half hour it aims at, mostly because the
-  60 mutant copies are built one by one (the full run of the last commit
-  but one was still in its mutants after 45 minutes on an 8-core machine).
+  60 mutant copies each build a testbench of their own (a full run of an
+  earlier commit of this work was still in its mutants after 45 minutes on
+  an 8-core machine).
