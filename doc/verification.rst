@@ -822,10 +822,10 @@ replay tests. ``dv/replay/run.sh`` runs the directed tests first, so a
 caught row stops within seconds of its build. Three rows drawn first left
 the table: M48, whose fault text the draw script wrote wrong so that it did
 not build, and M52 and M57, whose decoder lines were rewritten. M77 to M79
-were drawn in their place. M56 survives and is waived in
-``dv/mutants/waivers.tsv``: its fault shows only when the youngest pending
-entries wrap into the barrier's group below the barrier index, a state that
-no replay test builds yet.
+were drawn in their place. M56 and M67 survive and are waived in
+``dv/mutants/waivers.tsv``: their faults show only when the youngest
+pending entries wrap into the barrier's group below the barrier index, a
+state that no replay test builds yet.
 
 Not covered in the engine
 -------------------------

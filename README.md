@@ -436,7 +436,8 @@ delays that a zero-delay simulation does not have.
   60 mutant copies each build a testbench of their own (a full run of an
   earlier commit of this work was still in its mutants after 45 minutes on
   an 8-core machine).
-- Engine mutant M56 survives and is waived: it drops the lower part of the
-  barrier's group as the select's second range, which only the state in
-  which the youngest pending entries wrap into the barrier's group below
-  the barrier index reaches, and no replay test builds that state yet.
+- Engine mutants M56 and M67 survive and are waived: they drop the lower
+  part of the barrier's group from the select's ranges, which only the
+  state in which the youngest pending entries wrap into the barrier's group
+  below the barrier index reaches, and no replay test builds that state
+  yet.
