@@ -376,7 +376,8 @@ Replay units
      - The register table (thread, vector, own token, issued, stale), the
        dispatch vectors with bypass inside the group, the stale check of
        the issue reports, and the register updates of dispatches, issue
-       reports, matches, acceptances and column clears
+       reports, matches, acceptances and column clears. The registers are
+       held in banks (``hlv_replay_rename_bank``).
    * - ``hlv_replay_window``
      - The entry table (valid, wrap bit, vector, destination, predicted,
        had-token, issued, pending), dispatch writes, issue reports, the
@@ -396,6 +397,14 @@ Replay storage
 
 Every table is in flops, because each takes a column clear every cycle and
 many reads in parallel, which no RAM macro offers.
+
+The register table is split into banks of 64 registers, eight at
+``HlvReplayCfgDefault``. Every bank receives the dispatch, issue report,
+acceptance, column-clear and match inputs of the whole table and acts only
+on the ids whose upper bits equal its bank index. A dispatch read or a stale
+check is the OR of the partial results of all banks, of which at most one is
+non-zero. The bank index is a port rather than a parameter, so all banks are
+one module after elaboration.
 
 .. list-table:: Flops of the engine at HlvReplayCfgDefault
    :header-rows: 1
@@ -437,9 +446,12 @@ the table write stays off the read path. Rule C9 of the specification keeps
 an issue report out of the dispatch cycle, so no report meets the write of
 its own dispatch.
 
-Each 9-bit register id and 8-bit entry index is decoded from two
-predecoded halves, with one AND per register or entry, instead of a full
-compare per register or entry.
+Each 8-bit entry index, and the 6-bit register index within a bank, is
+decoded from two predecoded halves, with one AND per entry or register
+instead of a full compare. The upper three bits of a register id are
+compared with the bank index once per bank. Each register's own token is
+folded into its read value from flops, so a dispatch read is a single AND-OR
+behind the decoded source id.
 
 A verdict takes two cycles. In *v* the token unit compares its ROB id with
 the 16 live tokens of its thread, and the window reads the entry's valid,
@@ -474,3 +486,8 @@ issue report's stale check into the register and entry updates, the match
 with the issue reports of its cycle, and stage 1 of the select. The
 ``make synth SYNTH_TOP=hlv_replay_top`` run gives their slack (see the
 README).
+
+The synthesis reads the RTL with slang's instance caching switched on
+(``--disable-instance-caching=false`` in ``syn/config.mk``). Without it every
+bank instance becomes a module of its own, and ABC maps the same logic eight
+times.

@@ -1,5 +1,6 @@
 rtl/hlv_replay_pkg.sv
 rtl/hlv_replay_token.sv
+rtl/hlv_replay_rename_bank.sv
 rtl/hlv_replay_rename.sv
 rtl/hlv_replay_verdict.sv
 rtl/hlv_replay_window.sv

@@ -50,7 +50,7 @@ package hlv_replay_pkg;
       GroupBits: 1
   };
 
-  // Layout configuration, under the cell limit of one whole-block layout
+  // Layout configuration, small enough to lay out each unit
   localparam hlv_replay_cfg_t HlvReplayCfgLayout = '{
       RobIndexBits: 5,
       PregBits: 6,
@@ -190,10 +190,15 @@ package hlv_replay_pkg;
                           ((a & index_mask) < (b & index_mask));
   endfunction
 
-  // True when id is squashed by a flush at flush_id
+  // True when id is squashed by a flush at flush_id. An id with the flush's index and the
+  // other wrap bit is not squashed: with 256 in flight the core may flush from one past the
+  // youngest, and that id then lies 256 behind the flush, at the oldest entry.
   function automatic logic hlv_replay_squashed(rob_id_t id, rob_id_t flush_id,
                                                int unsigned index_bits);
-    return !hlv_replay_older(id, flush_id, index_bits);
+    rob_id_t id_mask;
+    id_mask = rob_id_t'((2 << index_bits) - 1);
+    return ((id & id_mask) == (flush_id & id_mask)) ||
+        hlv_replay_older(flush_id, id, index_bits);
   endfunction
 
 endpackage

@@ -28,6 +28,7 @@ module hlv_replay_verdict
   localparam int unsigned IndexBits = Cfg.RobIndexBits;
   localparam int unsigned TokenBits = hlv_replay_token_bits(Cfg);
   localparam int unsigned NumCandidates = NumVerdict + 1;
+  localparam rob_id_t IndexMask = rob_id_t'((1 << IndexBits) - 1);
 
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [Entries-1:0] entry_vec_t;
@@ -292,6 +293,15 @@ module hlv_replay_verdict
       raise_id[NumVerdict] = barrier_q[thread].rob_id;
       raise[NumVerdict] = barrier_keep[thread];
       refetch[NumVerdict] = 1'b0;
+
+      // Let the kept barrier win a tie of index. With a full window the barrier can stand at
+      // the oldest entry while the youngest load mispredicts, and that load's next id then has
+      // the barrier's index with the other wrap bit, which the age compare orders neither way.
+      // The kept id is the older one, because a new id lies one past a load in flight.
+      for (int unsigned port = 0; port < NumVerdict; port++) begin
+        raise[port] &= !(barrier_keep[thread] &&
+            (raise_id[port] & IndexMask) == (barrier_q[thread].rob_id & IndexMask));
+      end
 
       pick = oldest_onehot(raise, raise_id);
       barrier_d[thread] = '{valid: |raise, rob_id: select_id(pick, raise_id)};

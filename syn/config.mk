@@ -14,7 +14,9 @@ ifneq ($(filter hlv_replay%,$(DESIGN_NAME)),)
 export VERILOG_FILES = $(addprefix $(HLV_ROOT)/,$(shell cat $(HLV_ROOT)/rtl/hlv_replay.f))
 export VERILOG_DEFINES = -D SYNTHESIS
 # The 512-register decoders unroll past slang's default limit
-export SYNTH_SLANG_ARGS = --unroll-limit=65536
+# Instance caching makes the eight register banks one module, so ABC maps the
+# bank once. Without it read_slang gives every instance a module of its own.
+export SYNTH_SLANG_ARGS = --unroll-limit=65536 --disable-instance-caching=false
 ifneq ($(REPLAY_LAYOUT),)
 export VERILOG_TOP_PARAMS = Cfg hlv_replay_pkg::HlvReplayCfgLayout
 endif
