@@ -34,25 +34,43 @@ for suite in $(cat "$data/suites.list"); do
 done
 [ "$missing" -eq 0 ] || fail "$missing data files missing"
 
-# Merge the tests. Then drop the instance and module page from every line and
-# branch point, so that a source point counts once and is covered when any
-# instance covers it in any test.
-echo "coverage: merging ${#files[@]} data files"
-verilator_coverage --write "$build/merged.dat" "${files[@]}" || fail "verilator_coverage could not merge"
-sed -E $'/\x01t\x02(line|branch)\x01/ s/\x01(h|page)\x02[^\x01\']*//g' "$build/merged.dat" \
-  >"$build/source_points.dat"
-verilator_coverage --write "$build/source.dat" "$build/source_points.dat" || fail "verilator_coverage could not merge"
+# Merge data files into one point per source line or branch. The instance and
+# module page are dropped from every line and branch point, so that a source
+# point counts once and is covered when any instance covers it in any test.
+merge_source() {
+  local name=$1
+  shift
+  verilator_coverage --write "$build/$name.dat" "$@" || fail "verilator_coverage could not merge"
+  sed -E $'/\x01t\x02(line|branch)\x01/ s/\x01(h|page)\x02[^\x01\']*//g' "$build/$name.dat" \
+    >"$build/${name}_points.dat"
+  verilator_coverage --write "$build/${name}_source.dat" "$build/${name}_points.dat" ||
+    fail "verilator_coverage could not merge"
+}
 
-# Measure the RTL under the exclusions of lcovrc. A line is covered when any
-# point on it is, and the branches are Verilator's branch points.
-verilator_coverage --write-info "$build/line.info" "$build/source.dat" &&
-  verilator_coverage --filter-type branch --write-info "$build/branch.info" "$build/source.dat" ||
-  fail "no lcov file"
-for kind in line branch; do
-  lcov --config-file dv/coverage/lcovrc --include 'rtl/*' -a "$build/$kind.info" \
-    -o "$build/rtl_$kind.info" >"$build/rtl_$kind.log" 2>&1 ||
-    { cat "$build/rtl_$kind.log"; fail "lcov could not read the RTL $kind data"; }
-done
+# Measure the files of one pattern under the exclusions of lcovrc. A line is
+# covered when any point on it is, and the branches are Verilator's branch
+# points. Leaves prefix_line.info and prefix_branch.info.
+measure() {
+  local source=$1 prefix=$2 pattern=$3 kind
+  verilator_coverage --write-info "$build/${prefix}_all_line.info" "$source" &&
+    verilator_coverage --filter-type branch --write-info "$build/${prefix}_all_branch.info" "$source" ||
+    fail "no lcov file"
+  for kind in line branch; do
+    lcov --config-file dv/coverage/lcovrc --include "$pattern" -a "$build/${prefix}_all_$kind.info" \
+      -o "$build/${prefix}_$kind.info" >"$build/${prefix}_$kind.log" 2>&1 ||
+      { cat "$build/${prefix}_$kind.log"; fail "lcov could not read the $pattern $kind data"; }
+  done
+}
+
+# Read a figure back from a summary
+figure() {
+  grep -oE "$1\.+: [0-9.]+% \([0-9]+ of [0-9]+ $1\)" "$2" | sed 's/.*: //' | grep .
+}
+
+# Whole design, over every suite
+echo "coverage: merging ${#files[@]} data files"
+merge_source merged "${files[@]}"
+measure "$build/merged_source.dat" rtl 'rtl/*'
 echo "coverage: RTL lines, from every point, exclusions in dv/coverage/lcovrc"
 lcov --config-file dv/coverage/lcovrc --rc branch_coverage=0 --summary "$build/rtl_line.info" \
   --fail-under-lines "$target" 2>&1 | tee "$build/rtl_line.summary"
@@ -61,6 +79,24 @@ echo "coverage: RTL branches, from the branch points, exclusions in dv/coverage/
 lcov --config-file dv/coverage/lcovrc --summary "$build/rtl_branch.info" \
   --fail-under-branches "$target" 2>&1 | tee "$build/rtl_branch.summary"
 branch_status=${PIPESTATUS[0]}
+
+# The selective-replay engine alone, over the data of its own suite only
+grep -qx replay "$data/suites.list" || fail "no replay suite in $data/suites.list for the engine figures"
+engine_files=()
+for name in $(cat "$data/replay/expected.list"); do
+  engine_files+=("$data/replay/$name")
+done
+echo "coverage: merging ${#engine_files[@]} data files of the replay suite"
+merge_source engine "${engine_files[@]}"
+measure "$build/engine_source.dat" engine 'rtl/hlv_replay_*'
+echo "coverage: engine lines, rtl/hlv_replay_*, replay suite only"
+lcov --config-file dv/coverage/lcovrc --rc branch_coverage=0 --summary "$build/engine_line.info" \
+  --fail-under-lines "$target" 2>&1 | tee "$build/engine_line.summary"
+engine_line_status=${PIPESTATUS[0]}
+echo "coverage: engine branches, rtl/hlv_replay_*, replay suite only"
+lcov --config-file dv/coverage/lcovrc --summary "$build/engine_branch.info" \
+  --fail-under-branches "$target" 2>&1 | tee "$build/engine_branch.summary"
+engine_branch_status=${PIPESTATUS[0]}
 
 # List every cover point with its hits over all tests and instances. A cover
 # property is named by its file, line and label, a covergroup bin by its path.
@@ -83,13 +119,22 @@ if [ "$missed" -gt 0 ]; then
 fi
 
 # Read the figures back; a summary without them fails
-lines=$(grep -oE "lines\.+: [0-9.]+% \([0-9]+ of [0-9]+ lines\)" "$build/rtl_line.summary" | sed 's/.*: //')
-branches=$(grep -oE "branches\.+: [0-9.]+% \([0-9]+ of [0-9]+ branches\)" "$build/rtl_branch.summary" |
-  sed 's/.*: //')
-[ -n "$lines" ] && [ -n "$branches" ] || fail "no line or branch figure in the lcov summary"
+lines=$(figure lines "$build/rtl_line.summary") &&
+  branches=$(figure branches "$build/rtl_branch.summary") ||
+  fail "no line or branch figure in the lcov summary"
+engine_lines=$(figure lines "$build/engine_line.summary") &&
+  engine_branches=$(figure branches "$build/engine_branch.summary") ||
+  fail "no line or branch figure in the engine's lcov summary"
+engine_points=$(grep -c "hlv_cover_replay_" "$build/cover_points.txt")
+engine_missed=$(grep "^MISSED" "$build/cover_points.txt" | grep -c "hlv_cover_replay_")
 [ "$points" -gt 0 ] || fail "no cover points in the data"
+[ "$engine_points" -gt 0 ] || fail "no engine cover points in the data"
 echo "coverage: RTL $lines, $branches, target $target%"
+echo "coverage: engine $engine_lines, $engine_branches, target $target%"
 echo "coverage: $((points - missed)) of $points cover points hit, list in $build/cover_points.txt"
+echo "coverage: $((engine_points - engine_missed)) of $engine_points engine cover points hit"
 [ "$line_status" -eq 0 ] && [ "$branch_status" -eq 0 ] || fail "RTL coverage below $target%"
+[ "$engine_line_status" -eq 0 ] && [ "$engine_branch_status" -eq 0 ] ||
+  fail "engine coverage below $target%"
 [ "$missed" -eq 0 ] || fail "$missed cover points not hit"
 echo "coverage: passed"

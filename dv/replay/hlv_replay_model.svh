@@ -844,6 +844,8 @@ class hlv_replay_model;
           in_match = 1;
       keep = barrier_valid[t] && !squashed(flush_valid[t], flush_rob[t], barrier_rob[t]) &&
              (pending_before[t] != 0 || in_match);
+      // A raising id on the kept index with the other wrap bit is not older, so the kept id
+      // stays. That tie occurs only with 256 in flight, where the kept id is the older one.
       if (raise_valid[t]) begin
         if (!keep || older(raise_rob[t], barrier_rob[t])) barrier_rob[t] = raise_rob[t];
         barrier_valid[t] = 1;

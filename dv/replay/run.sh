@@ -36,8 +36,14 @@ if [ -n "$coverage" ]; then
   while read -r test seed _; do
     grep -sqE "^$test[[:space:]]+$seed([[:space:]]|\$)" "$known" || echo "$test.$seed.dat"
   done <"$selected" >"$coverage/expected.list"
-  instrument=(--coverage-line --coverage-user)
+  instrument=(--coverage-line --coverage-user -f dv/cover/cover_replay.f)
 fi
+
+# Keep every generated file a compile unit of its own under a compiler cache
+# (OBJCACHE=ccache), so that a copy that differs in one module recompiles only
+# the files that changed
+grouping=()
+[ -n "${OBJCACHE:-}" ] && grouping=(--output-groups 0)
 
 # Build at -O0, because compiling the tests takes far longer than running them
 echo "building replay testbench in $build${coverage:+ with coverage}"
@@ -45,13 +51,19 @@ if ! verilator --binary --timing --timescale 1ns/1ps --assert --x-assign unique 
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_replay_top -Mdir "$build/obj" -o tb_replay_top \
     -Irtl -Idv/replay -Idv/replay/tests \
-    -CFLAGS "-O0" \
-    -f rtl/hlv_replay.f "${instrument[@]}" dv/replay/hlv_replay_tb_pkg.sv dv/replay/tb_replay_top.sv \
+    -CFLAGS "-O0" "${grouping[@]}" \
+    -f rtl/hlv_replay.f "${instrument[@]}" dv/replay/hlv_replay_tb_pkg.sv dv/replay/hlv_replay_props.sv dv/replay/tb_replay_top.sv \
     >"$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
+fi
+
+# Stop here when only the build is wanted
+if [ -n "${BUILD_ONLY:-}" ]; then
+  echo "built, no test run"
+  exit 0
 fi
 
 # Run one test and leave its verdict in test.seed.result. A test passes only with its

@@ -7,6 +7,8 @@
 `include "hlv_replay_tests_rates.svh"
 `include "hlv_replay_tests_apb.svh"
 `include "hlv_replay_tests_findings.svh"
+`include "hlv_replay_tests_cover.svh"
+`include "hlv_replay_tests_tie.svh"
 
 // Start the directed test of that name and wait for its end; found is 0 for an
 // unknown name. Each test runs in a process of its own, because Verilator inlines a
@@ -75,6 +77,14 @@ task automatic run_directed(string name, output bit found);
     "meet_reuse_index_verdict_cycle": ;
     "murphi_ce1_reset_after_commit": ;
     "murphi_ce2_match_cycle_selection": ;
+    "rate_requests_lower_part": ;
+    "slots_thread1_alone": ;
+    "rate_requests_lower_behind": ;
+    "rate_requests_two_groups_behind": ;
+    "barrier_tie_full_window": ;
+    "flush_tie_full_window": ;
+    "flush_tie_verdict_oldest": ;
+    "verdict_other_wrap_had_token": ;
     default: found = 0;
   endcase
   if (!found) return;
@@ -152,5 +162,13 @@ endtask
 `HLV_REPLAY_DIRECTED(meet_reuse_index_verdict_cycle)
 `HLV_REPLAY_DIRECTED(murphi_ce1_reset_after_commit)
 `HLV_REPLAY_DIRECTED(murphi_ce2_match_cycle_selection)
+`HLV_REPLAY_DIRECTED(rate_requests_lower_part)
+`HLV_REPLAY_DIRECTED(slots_thread1_alone)
+`HLV_REPLAY_DIRECTED(rate_requests_lower_behind)
+`HLV_REPLAY_DIRECTED(rate_requests_two_groups_behind)
+`HLV_REPLAY_DIRECTED(barrier_tie_full_window)
+`HLV_REPLAY_DIRECTED(flush_tie_full_window)
+`HLV_REPLAY_DIRECTED(flush_tie_verdict_oldest)
+`HLV_REPLAY_DIRECTED(verdict_other_wrap_had_token)
 
 `undef HLV_REPLAY_DIRECTED
