@@ -14,6 +14,9 @@ cd "$here"
 # they start at once.
 proofs=(
   "isolation induction induction predictions come from a line of the own context"
+  "replay_select bound induction a pending replay entry is shown within 12 cycles under C5 while no older one arrives"
+  "replay rename bounded replay register vectors name live tokens, a stale report has a pending producer"
+  "replay barrier bounded every pending entry is at or younger than a valid barrier, nothing pending commits"
   "vpq pdr induction VPQ entries retire exactly once, a flush frees its own thread only"
   "flush thread0 induction a flush of thread 1 leaves thread 0 unchanged"
   "flush thread1 induction a flush of thread 0 leaves thread 1 unchanged"
@@ -24,6 +27,9 @@ proofs=(
   "train lane induction an issued update is written or dropped within 3 cycles"
   "arbiter pdr induction an urgent update is refused at most once in a row"
   "ctx pdr induction the partition clear and the sweep follow the modelled sequence"
+  "replay_select order induction the oldest pending entry is shown in one of every two cycles"
+  "replay tokens induction a replay token is freed exactly once and never granted while live"
+  "replay withdraw induction a request of a squashed entry is withdrawn in the next cycle"
   "isolation cover cover a predicted response on every port"
   "lines cover cover one key in both threads, a full set, a line found in flight"
   "vpq cover cover VPQ commit after writeback, squash beside the other thread"
@@ -32,6 +38,8 @@ proofs=(
   "ctx cover cover a partition clear and a return to shared mode"
   "train cover_lane cover an update is written"
   "train cover_bound cover an update issues behind two urgent updates"
+  "replay cover cover replay tokens freed by verdict, flush and overwrite, a squashed entry shown"
+  "replay_select cover cover the oldest pending entry shown after a cycle without"
 )
 
 # Run one proof and leave its result line in name.result
