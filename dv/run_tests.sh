@@ -32,19 +32,33 @@ if [ -n "$coverage" ]; then
   instrument=(--coverage-line --coverage-user -f dv/cover/cover.f)
 fi
 
-# Build at -O0, because compiling the tests takes far longer than running them
+# Keep every generated file a compile unit of its own under a compiler cache
+# (OBJCACHE=ccache), so that a copy that differs in one module recompiles only
+# the files that changed
+grouping=()
+[ -n "${OBJCACHE:-}" ] && grouping=(--output-groups 0)
+
+# Build at -O0, because compiling the tests takes far longer than running them.
+# Verilator's gate pass is turned off (-fno-gate), because it spends about six
+# minutes on this testbench and only removes wires.
 echo "building testbench in $build${coverage:+ with coverage}"
 if ! verilator --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique -j 2 \
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_top -Mdir "$build/obj" -o tb_top \
     -Irtl -Idv/tb -Idv/tests \
-    -CFLAGS "-I$root/sw -O0" \
+    -CFLAGS "-I$root/sw -O0" -fno-gate "${grouping[@]}" \
     -f rtl/hlv.f "${instrument[@]}" dv/tb/hlv_tb_pkg.sv dv/tb/tb_top.sv dv/tb/hlv_regs_dpi.c \
     >"$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
+fi
+
+# Stop here when only the build is wanted
+if [ -n "${BUILD_ONLY:-}" ]; then
+  echo "built, no test run"
+  exit 0
 fi
 
 # Run one test and leave its verdict in test.seed.result. With STOP_AT_FAILURE

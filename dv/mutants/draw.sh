@@ -14,7 +14,7 @@ cd "$root"
 block=${BLOCK:-predictor}
 
 if [ "$block" = replay ]; then
-  units=(rtl/hlv_replay_token.sv rtl/hlv_replay_rename.sv rtl/hlv_replay_window.sv
+  units=(rtl/hlv_replay_token.sv rtl/hlv_replay_rename.sv rtl/hlv_replay_rename_bank.sv rtl/hlv_replay_window.sv
     rtl/hlv_replay_verdict.sv rtl/hlv_replay_select.sv rtl/hlv_replay_ctx.sv rtl/hlv_replay_counters.sv)
 else
   units=(rtl/hlv_lookup.sv rtl/hlv_lookup_arb.sv rtl/hlv_conf.sv rtl/hlv_table.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv

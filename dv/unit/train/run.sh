@@ -23,13 +23,25 @@ if [[ -n $coverage ]]; then
   run_args=(+verilator+coverage+file+"$coverage/hlv_train_tb.dat")
 fi
 
+# Keep every generated file a compile unit of its own under a compiler cache
+grouping=()
+if [[ -n ${OBJCACHE:-} ]]; then
+  grouping=(--output-groups 0)
+fi
+
 # Build at -O0, because the run is far shorter than the compile
 echo "train unit: building in $build${coverage:+ with coverage}"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 -CFLAGS -O0 "${instrument[@]}" \
+verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 -CFLAGS -O0 "${grouping[@]}" "${instrument[@]}" \
   -Mdir "$build" --top-module hlv_train_tb -o Vhlv_train_tb \
   -Irtl -Idv/unit/train -f rtl/hlv.f "${cover_files[@]}" \
   dv/unit/train/hlv_train_ref_pkg.sv dv/unit/train/hlv_train_tb.sv ||
   { echo "build failed"; exit 1; }
+
+# Stop here when only the build is wanted
+if [[ -n ${BUILD_ONLY:-} ]]; then
+  echo "train unit: built, no test run"
+  exit 0
+fi
 
 # Run
 echo "train unit: running"

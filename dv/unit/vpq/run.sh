@@ -19,11 +19,23 @@ if [ -n "$coverage" ]; then
   run_args=(+verilator+coverage+file+"$coverage/tb_hlv_vpq.dat")
 fi
 
+# Keep every generated file a compile unit of its own under a compiler cache
+grouping=()
+if [ -n "${OBJCACHE:-}" ]; then
+  grouping=(--output-groups 0)
+fi
+
 echo "building tb_hlv_vpq${coverage:+ with coverage}"
-verilator --binary --timing --assert -j 2 -CFLAGS -O0 -Irtl "${instrument[@]}" \
+verilator --binary --timing --assert -j 2 -CFLAGS -O0 "${grouping[@]}" -Irtl "${instrument[@]}" \
   rtl/hlv_pkg.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv dv/unit/vpq/tb_hlv_vpq.sv \
   --top-module tb_hlv_vpq --Mdir "$build/obj" >"$build/build.log" 2>&1 ||
   { tail -20 "$build/build.log"; echo "build failed"; echo "0 passed, 1 failed"; exit 1; }
+
+# Stop here when only the build is wanted
+if [ -n "${BUILD_ONLY:-}" ]; then
+  echo "built, no test run"
+  exit 0
+fi
 
 echo "running tb_hlv_vpq"
 "$build/obj/Vtb_hlv_vpq" "${run_args[@]}"
