@@ -11,7 +11,7 @@ FLOW_HOME ?= /opt/orfs/flow
 
 CHECKS := lint test elab formal mutants coverage
 
-.PHONY: ci $(CHECKS) synth pnr gls workloads targets model clean
+.PHONY: ci $(CHECKS) synth pnr gls workloads targets model benefit clean
 
 # Run the checks side by side with make -k -j -O ci, as .ci/run does
 ci: $(CHECKS)
@@ -74,8 +74,12 @@ synth:
 	  openroad -no_init -exit $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
 
 # Lay out each unit at the layout configuration, then check every unit
+# The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. Either
+# list can be emptied, so make pnr PNR_UNITS= lays out the engine alone.
 PNR_UNITS ?= hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue hlv_train_walk \
   hlv_train_lane hlv_lookup hlv_table
+PNR_REPLAY_UNITS ?= hlv_replay_token hlv_replay_rename hlv_replay_window hlv_replay_select \
+  hlv_replay_ctx
 pnr:
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: laying out $$unit"; \
@@ -84,7 +88,14 @@ pnr:
 	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit > flow.log 2>&1) || \
 	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
 	done
-	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+	@for unit in $(PNR_REPLAY_UNITS); do \
+	  echo "pnr: laying out $$unit"; \
+	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  (cd $(BUILD)/pnr/$$unit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit REPLAY_LAYOUT=1 > flow.log 2>&1) || \
+	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
+	done
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS) $(PNR_REPLAY_UNITS)
 
 gls:
 	BUILD_DIR=$(BUILD)/gls FLOW_HOME=$(FLOW_HOME) dv/gls/run.sh
@@ -106,6 +117,10 @@ formal:
 # Murphi models of the replay protocol, outside CI
 model:
 	BUILD_DIR=$(BUILD)/model model/run.sh
+
+# Replay against refetch on the RISC-V programs, outside CI
+benefit:
+	BUILD_DIR=$(BUILD)/benefit dv/workloads/benefit.sh
 
 clean:
 	rm -rf $(BUILD)

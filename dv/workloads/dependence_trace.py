@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+# Per-instruction register and memory trace from a qemu-riscv64 log
+
+import argparse
+import re
+import subprocess
+import sys
+
+REGISTER_NAMES = [
+    "zero", "ra", "sp", "gp", "tp", "t0", "t1", "t2", "s0", "s1", "a0", "a1",
+    "a2", "a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5", "s6", "s7",
+    "s8", "s9", "s10", "s11", "t3", "t4", "t5", "t6"
+]
+LOAD_BYTES = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4, "lwu": 4, "ld": 8}
+STORE_BYTES = {"sb": 1, "sh": 2, "sw": 4, "sd": 8}
+BRANCHES = {
+    "beq", "bne", "blt", "bge", "bltu", "bgeu", "bgt", "ble", "bgtu", "bleu",
+    "beqz", "bnez", "blez", "bgez", "bltz", "bgtz"
+}
+JUMPS = {"j", "jal", "jr", "jalr", "ret"}
+SYSTEM = {"ecall", "ebreak", "fence", "fence.i", "nop"}
+OPERATIONS = {
+    "add", "addw", "sub", "subw", "and", "or", "xor", "sll", "sllw", "srl", "srlw",
+    "sra", "sraw", "slt", "sltu", "addi", "addiw", "andi", "ori", "xori", "slli",
+    "slliw", "srli", "srliw", "srai", "sraiw", "slti", "sltiu", "lui", "auipc",
+    "li", "mv", "not", "neg", "negw", "sext.w", "seqz", "snez", "sltz", "sgtz",
+    "zext.b", "mul", "mulw", "mulh", "mulhu", "mulhsu", "div", "divu", "divw",
+    "divuw", "rem", "remu", "remw", "remuw"
+}
+DISASSEMBLY = re.compile(r"^\s*([0-9a-f]+):\s+([0-9a-f]+)\s+(\S+)\s*(\S*)")
+MEMORY_OPERAND = re.compile(r"^(-?\d+)\((\w+)\)$")
+LOG_REGISTER = re.compile(r"x(\d+)/\S+\s+([0-9a-f]+)")
+MASK = (1 << 64) - 1
+
+
+def register(name):
+    """Register number of an operand, or None when it is not a register."""
+    return REGISTER_NAMES.index(name) if name in REGISTER_NAMES else None
+
+
+def decode(mnemonic, operands):
+    """Kind, destination, sources and memory operand of one instruction."""
+    fields = [field for field in operands.split(",") if field]
+    if mnemonic in LOAD_BYTES or mnemonic in STORE_BYTES:
+        match = MEMORY_OPERAND.match(fields[-1])
+        if not match:
+            raise ValueError(f"memory operand {fields[-1]}")
+        base = register(match.group(2))
+        memory = (base, int(match.group(1)))
+        if mnemonic in LOAD_BYTES:
+            return "L", register(fields[0]), [base], memory, LOAD_BYTES[mnemonic]
+        return "S", 0, [register(fields[0]), base], memory, STORE_BYTES[mnemonic]
+    bases = [MEMORY_OPERAND.match(field) for field in fields]
+    registers = [register(base.group(2) if base else field) for base, field in zip(bases, fields)]
+    named = [number for number in registers if number is not None]
+    if mnemonic in BRANCHES:
+        return "B", 0, named, None, 0
+    if mnemonic in JUMPS:
+        # The one-operand forms of jal and jalr link through ra, and j, jr and ret link nowhere
+        if mnemonic == "ret":
+            return "B", 0, [1], None, 0
+        if mnemonic in ("j", "jr"):
+            return "B", 0, named, None, 0
+        if mnemonic == "jal":
+            return "B", named[0] if len(fields) > 1 else 1, [], None, 0
+        if len(fields) == 1:
+            return "B", 1, named, None, 0
+        return "B", named[0], named[1:], None, 0
+    if mnemonic in SYSTEM:
+        return "O", 0, [], None, 0
+    if mnemonic in OPERATIONS:
+        return "O", named[0], named[1:], None, 0
+    raise ValueError(f"unknown mnemonic {mnemonic}")
+
+
+def disassemble(objdump, elf):
+    """Decode every instruction of the program by its PC."""
+    decoded = {}
+    listing = subprocess.run([objdump, "-d", elf], check=True,
+                             capture_output=True, text=True).stdout
+    for line in listing.splitlines():
+        match = DISASSEMBLY.match(line)
+        if not match:
+            continue
+        try:
+            decoded[int(match.group(1), 16)] = (match.group(3),) + decode(match.group(3),
+                                                                          match.group(4))
+        except ValueError as error:
+            sys.exit(f"{elf}: {line.strip()}: {error}")
+    return decoded
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("elf")
+    parser.add_argument("output")
+    parser.add_argument("--limit", type=int, default=20000)
+    parser.add_argument("--objdump", default="riscv64-unknown-elf-objdump")
+    parser.add_argument("--qemu", default="qemu-riscv64")
+    arguments = parser.parse_args()
+
+    decoded = disassemble(arguments.objdump, arguments.elf)
+    print(f"{arguments.elf}: {len(decoded)} instructions disassembled", file=sys.stderr)
+
+    # Registers are logged before every instruction, so an instruction's result shows
+    # in the block of the next one.
+    qemu = subprocess.Popen(
+        [arguments.qemu, "-one-insn-per-tb", "-d", "cpu,nochain", arguments.elf],
+        stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+
+    registers = [0] * 32
+    pc = None
+    seen = 0
+    pending = None
+    executed = 0
+    loads = 0
+    with open(arguments.output, "w") as trace:
+        trace.write(f"# Generated by dv/workloads/dependence_trace.py from {arguments.elf}\n")
+        trace.write("# pc kind destination source source value address bytes\n")
+        for line in qemu.stderr:
+            if line.startswith(" pc "):
+                pc = int(line.split()[1], 16)
+                seen = 0
+                continue
+            for number, value in LOG_REGISTER.findall(line):
+                registers[int(number)] = int(value, 16)
+                seen += 1
+            if seen != 32:
+                continue
+            seen = 0
+
+            # Finish the previous instruction with its loaded value
+            if pending is not None:
+                fields, destination, kind = pending
+                value = registers[destination] if kind == "L" else 0
+                trace.write(f"{fields[0]} {value:x} {fields[1]}\n")
+                pending = None
+                if kind == "L" and destination != 0:
+                    loads += 1
+                    if loads >= arguments.limit:
+                        qemu.kill()
+                        break
+
+            # Decode this one and take its address from the registers before it
+            if pc not in decoded:
+                sys.exit(f"executed PC {pc:x} is not in the disassembly")
+            mnemonic, kind, destination, sources, memory, size = decoded[pc]
+            sources = (sources + [0, 0])[:2] if len(sources) <= 2 else None
+            if sources is None:
+                sys.exit(f"{mnemonic} at {pc:x} has more than two sources")
+            address = 0
+            if memory is not None:
+                address = (registers[memory[0]] + memory[1]) & MASK
+            head = f"{pc:x} {kind} {destination or 0} {sources[0] or 0} {sources[1] or 0}"
+            pending = ((head, f"{address:x} {size}"), destination or 0, kind)
+            executed += 1
+            if executed % 50000 == 0:
+                print(f"{arguments.output}: {executed} instructions", file=sys.stderr)
+        else:
+            if pending is not None:
+                if pending[2] == "L":
+                    sys.exit("log ended after a load")
+                trace.write(f"{pending[0][0]} 0 {pending[0][1]}\n")
+    qemu.wait()
+    if executed == 0 or loads == 0:
+        sys.exit(f"{arguments.elf}: no instructions or loads found in the log")
+    print(f"{arguments.output}: {executed} instructions, {loads} loads", file=sys.stderr)
+
+
+if __name__ == "__main__":
+    main()
