@@ -430,10 +430,11 @@ package hlv_pkg;
                           (a[RobIdBits-2:0] < b[RobIdBits-2:0]);
   endfunction
 
-  // True when id is squashed by a flush at flush_id
+  // True when id is squashed by a flush at flush_id. An id with the flush's index and the
+  // other wrap bit lies 256 behind the flush, so it is older and stays.
   function automatic logic hlv_rob_squashed(logic [RobIdBits-1:0] id,
                                             logic [RobIdBits-1:0] flush_id);
-    return !hlv_rob_older(id, flush_id);
+    return id == flush_id || hlv_rob_older(flush_id, id);
   endfunction
 
 endpackage

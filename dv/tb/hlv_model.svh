@@ -1547,8 +1547,9 @@ class hlv_model;
       flush_id[t] = in.flush[t].rob_id;
     end
     for (int i = 0; i < VpqEntries; i++) free_now[i] = 0;
-    process_writebacks(in, flush_valid, flush_id);
+    // Check commits before this cycle's writebacks, which a commit does not see yet
     process_commits(in, flush_valid, flush_id, free_now);
+    process_writebacks(in, flush_valid, flush_id);
     admit_lookups(in, flush_valid, flush_id, init_busy);
     issue_step(in, init_busy);
     if (in.psel && in.penable) begin

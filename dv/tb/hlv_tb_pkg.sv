@@ -331,7 +331,7 @@ package hlv_tb_pkg;
   endfunction
 
   function automatic bit rob_squashed(bit [RobIdBits-1:0] id, bit [RobIdBits-1:0] flush_id);
-    return !rob_older(id, flush_id);
+    return id == flush_id || rob_older(flush_id, id);
   endfunction
 
   function automatic string reason_name(int reason);

@@ -533,6 +533,210 @@ task automatic test_flush_writeback_same_cycle();
   $display("[%0d] flush_writeback_same_cycle: %0d flushes", cycle, core.flushes_sent);
 endtask
 
+// Thread 0 with a full window of 256 instructions, ROB ids 0x000 to 0x0FF. Its 32 loads hold
+// every VPQ entry of the thread, the oldest and the youngest among them.
+localparam int WindowLoads = 32;
+localparam int WindowSize = 256;
+
+function automatic bit [RobIdBits-1:0] window_load_id(int load);
+  if (load == WindowLoads - 1) return RobIdBits'(WindowSize - 1);
+  return RobIdBits'(8 * load);
+endfunction
+
+// One set per load, all in bank 0
+function automatic bit [63:0] window_pc(int load);
+  return 64'h0000_0000_4000_0000 + (64'(load) << 4);
+endfunction
+
+function automatic bit [63:0] window_value(int load);
+  return 64'h5a5a_0000_0000_0000 + 64'(load) * 64'h0001_0000_0001;
+endfunction
+
+// Position of a load in the ROB model of thread 0
+function automatic int window_find(bit [RobIdBits-1:0] rob_id);
+  foreach (core.rob[0][i]) if (core.rob[0][i].is_load && core.rob[0][i].rob_id == rob_id) return i;
+  return -1;
+endfunction
+
+// Rename the instructions ahead of a load, which send no lookup
+function automatic void window_rename_to(bit [RobIdBits-1:0] rob_id);
+  tb_rob_entry_t entry;
+  while (core.next_rob_id[0] != rob_id) begin
+    entry = '{default: 0};
+    entry.rob_id = core.next_rob_id[0];
+    entry.wb_cycle = -1;
+    core.rob[0].push_back(entry);
+    core.next_rob_id[0]++;
+  end
+endfunction
+
+function automatic void window_expect(hlv_lookup_rsp_t rsp, hlv_reason_e reason, bit entry,
+                                      string what);
+  string got;
+  got = rsp.valid ? reason_name(rsp.reason) : "no response";
+  test_check(rsp.valid && rsp.reason == reason && rsp.vpq_valid == entry, $sformatf(
+             "flush window: %s got %s with entry %0d, expected %s with entry %0d", what, got,
+             rsp.vpq_valid, reason_name(reason), entry));
+endfunction
+
+// Present one lookup of thread 0 on port 0 and take its response three cycles later
+task automatic window_lookup(bit [RobIdBits-1:0] rob_id, bit [63:0] pc, bit [63:0] value,
+                             output hlv_lookup_rsp_t rsp);
+  core.forced_value[0] = value;
+  core.forced_lookup_valid[0] = 1;
+  core.forced_lookup[0] = '{valid: 1, thread: 0, domain: 0, pc: pc, rob_id: rob_id};
+  wait_cycles(4);
+  rsp = last_out.rsp[0];
+endtask
+
+// Write back a load of the window with its own value, not consumed
+task automatic window_writeback(bit [RobIdBits-1:0] rob_id);
+  int i;
+  i = window_find(rob_id);
+  test_check(i >= 0 && core.rob[0][i].has_entry, $sformatf(
+             "flush window: load 0x%03h holds no VPQ entry at its writeback", rob_id));
+  if (i < 0) return;
+  core.forced_wb_valid[0] = 1;
+  core.forced_wb[0] = '{
+      valid: 1,
+      thread: 0,
+      vpq_idx: core.rob[0][i].vpq_idx,
+      rob_id: rob_id,
+      consumed: 0,
+      value: core.rob[0][i].value
+  };
+  core.rob[0][i].wb_count++;
+  core.rob[0][i].wb_cycle = cycle;
+  @(cycle_end);
+endtask
+
+// Place the commit of a load on a port and retire the ROB model through it
+function automatic void window_commit(int port, bit [RobIdBits-1:0] rob_id);
+  int i;
+  i = window_find(rob_id);
+  test_check(i >= 0, $sformatf("flush window: load 0x%03h is not in the ROB at its commit",
+                               rob_id));
+  if (i < 0) return;
+  core.forced_commit_valid[port] = 1;
+  core.forced_commit[port] = '{
+      valid: 1,
+      thread: 0,
+      vpq_idx: core.rob[0][i].vpq_idx,
+      rob_id: rob_id
+  };
+  repeat (i + 1) void'(core.rob[0].pop_front());
+endfunction
+
+task automatic window_flush(bit [RobIdBits-1:0] rob_id);
+  core.forced_flush_valid[0] = 1;
+  core.forced_flush[0] = '{valid: 1, rob_id: rob_id};
+  @(cycle_end);
+endtask
+
+task automatic window_expect_counter(int index, longint expected, string name);
+  longint value;
+  counter_read(0, index, value);
+  test_check(value == expected, $sformatf(
+             "flush window: %s of thread 0 is %0d, expected %0d", name, value, expected));
+endtask
+
+task automatic test_flush_one_past_full_window();
+  hlv_lookup_rsp_t rsp;
+  bit [RobIdBits-1:0] rob_id;
+  bit [RobIdBits-1:0] youngest;
+  bit [VpqIdxBits-1:0] youngest_idx;
+  bit [VpqPerThreadTb-1:0] given;
+  bit [31:0] occupancy;
+  longint model_protocol;
+  longint model_committed;
+  core.lookups_on = 0;
+  core.wb_on = 0;
+  core.commit_on = 0;
+  core.flush_percent = 0;
+  start_block(0);
+
+  // Fill the window from ROB id 0x000 with the table empty, so every lookup misses
+  core.next_rob_id[0] = 0;
+  given = '0;
+  for (int load = 0; load < WindowLoads; load++) begin
+    rob_id = window_load_id(load);
+    window_rename_to(rob_id);
+    window_lookup(rob_id, window_pc(load), window_value(load), rsp);
+    window_expect(rsp, ReasonTagMiss, 1, $sformatf("lookup of 0x%03h", rob_id));
+    test_check(rsp.vpq_idx < VpqPerThreadTb && !given[rsp.vpq_idx[4:0]], $sformatf(
+               "flush window: 0x%03h got entry %0d, not a free one of thread 0", rob_id,
+               rsp.vpq_idx));
+    given[rsp.vpq_idx[4:0]] = 1;
+  end
+  test_check(core.inflight(0) == WindowSize, $sformatf(
+             "flush window: %0d instructions in flight, expected %0d", core.inflight(0),
+             WindowSize));
+  for (int load = 0; load < WindowLoads; load++) window_writeback(window_load_id(load));
+  wait_cycles(2);
+  $display("[%0d] flush_one_past_full_window: ids 0x000 to 0x0ff in flight, %0d loads", cycle,
+           WindowLoads);
+
+  // Flush from the youngest: only 0x0ff goes, and its refetch gets the one entry freed
+  youngest = window_load_id(WindowLoads - 1);
+  youngest_idx = core.rob[0][$].vpq_idx;
+  window_flush(youngest);
+  window_lookup(youngest, window_pc(WindowLoads - 1), window_value(WindowLoads - 1), rsp);
+  window_expect(rsp, ReasonTagMiss, 1, "refetch of 0x0ff after the flush from 0x0ff");
+  test_check(rsp.vpq_idx == youngest_idx, $sformatf(
+             "flush window: refetch of 0x0ff got entry %0d, expected %0d that the flush freed",
+             rsp.vpq_idx, youngest_idx));
+  window_writeback(youngest);
+  $display("[%0d] flush_one_past_full_window: flush from 0x0ff freed entry %0d only", cycle,
+           youngest_idx);
+
+  // Flush from one past the youngest: 0x000 has 0x100's index and is older, so nothing goes
+  test_check(core.inflight(0) == WindowSize, "flush window: window not full at the flush");
+  window_flush(9'h100);
+  test_check(model.used[0] == WindowLoads, $sformatf(
+             "flush window: model holds %0d entries of thread 0 after the flush from 0x100",
+             model.used[0]));
+  $display("[%0d] flush_one_past_full_window: flushed from 0x100, committing from 0x000", cycle);
+
+  // Commit every load two per cycle, 0x000 in the cycle after the flush
+  for (int load = 0; load < WindowLoads; load += 2) begin
+    window_commit(0, window_load_id(load));
+    window_commit(1, window_load_id(load + 1));
+    @(cycle_end);
+  end
+  wait_cycles(4);
+  model_protocol  = model.events_now(0, CntDropProtocol);
+  model_committed = model.events_now(0, CntCommitted);
+  test_check(model_protocol == 0 && model_committed == WindowLoads, $sformatf(
+             "flush window: model counts %0d protocol errors and %0d commits", model_protocol,
+             model_committed));
+  window_expect_counter(CntDropProtocol, 0, "DROP_PROTOCOL");
+  window_expect_counter(CntCommitted, WindowLoads, "COMMITTED");
+
+  // Wait for training: each load allocates a line in its own set
+  wait_cycles(WriteMax + 4);
+  test_check(model.training_idle(), "flush window: training still in flight");
+  window_expect_counter(CntTrained, WindowLoads, "TRAINED");
+  window_expect_counter(CntAllocations, WindowLoads, "ALLOCATIONS");
+  window_expect_counter(CntDropQueueFull, 0, "DROP_QUEUE_FULL");
+  window_expect_counter(CntDropStale, 0, "DROP_STALE");
+  reg_read(KeyRegOcc0, occupancy);
+  test_check(occupancy == WindowLoads, $sformatf(
+             "flush window: OCC0 is %0d, expected %0d", occupancy, WindowLoads));
+  $display("[%0d] flush_one_past_full_window: %0d loads committed and trained", cycle, WindowLoads);
+
+  // Look every load up again: each finds its line, and the 32 entries are free once more
+  for (int load = 0; load < WindowLoads; load++) begin
+    rob_id = core.next_rob_id[0];
+    window_lookup(rob_id, window_pc(load), window_value(load), rsp);
+    window_expect(rsp, ReasonLowConf, 1, $sformatf("lookup of the line of load %0d", load));
+  end
+  window_lookup(core.next_rob_id[0], window_pc(0), window_value(0), rsp);
+  window_expect(rsp, ReasonNoVpq, 0, "lookup 33 after the commits");
+  window_flush(9'h100);
+  core.wb_on = 1;
+  core.commit_on = 1;
+endtask
+
 task automatic test_protocol_errors();
   standard_programs(16);
   core.bad_wb_percent = 4;
@@ -557,6 +761,7 @@ task automatic run_test(string name);
     "f9_reset_in_flight": test_f9();
     "f11_hot_line": test_f11();
     "flush_writeback_same_cycle": test_flush_writeback_same_cycle();
+    "flush_one_past_full_window": test_flush_one_past_full_window();
     "protocol_errors": test_protocol_errors();
     default: begin
       bit found;

@@ -170,7 +170,7 @@ module tb_hlv_vpq;
   endfunction
 
   function automatic bit squashed_by(bit [RobIdBits-1:0] id, bit [RobIdBits-1:0] flush_id);
-    return !rob_older(id, flush_id);
+    return id == flush_id || rob_older(flush_id, id);
   endfunction
 
   function automatic bit flush_squashes(bit thread, bit [RobIdBits-1:0] id);
