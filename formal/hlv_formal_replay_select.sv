@@ -249,6 +249,99 @@ module hlv_formal_replay_select
   cover property (@(posedge clk_i) rst_ni && wait_q >= WaitBits'(3) &&
       shown[watch_thread_q][watch_index_q]);
 
+  // Model the range registers: the first two parts, in age order from the barrier of the
+  // previous cycle, that hold an entry pending and not shown in that cycle. The helpers
+  // below keep k-induction of the bound to states that the select can reach.
+  localparam int unsigned GroupBits = Cfg.GroupBits;
+  localparam int unsigned GroupSize = 1 << GroupBits;
+  localparam int unsigned GroupIndexBits = IndexBits - GroupBits;
+  localparam int unsigned NumGroups = 1 << GroupIndexBits;
+  localparam int unsigned NumRanges = 2;
+
+  // Encode range kinds as hlv_replay_select does
+  localparam logic [1:0] RangeFull = 2'd1;
+  localparam logic [1:0] RangeUpper = 2'd2;
+  localparam logic [1:0] RangeLower = 2'd3;
+
+  typedef logic [GroupIndexBits-1:0] group_index_t;
+  typedef logic [GroupSize-1:0] group_mask_t;
+  typedef logic [NumGroups-1:0] group_flags_t;
+
+  group_flags_t [NumThreads-1:0][NumRanges-1:0] model_select;
+  logic [NumThreads-1:0][NumRanges-1:0][1:0] model_kind;
+  logic [NumThreads-1:0][NumRanges-1:0] model_wrap;
+  logic [NumThreads-1:0][GroupBits-1:0] model_split;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      index_t start;
+      group_index_t start_group;
+      logic start_wrap;
+      entry_vec_t waiting;
+      int unsigned found;
+      start = barrier_q[thread].valid ? barrier_q[thread].rob_id[IndexBits-1:0] : '0;
+      start_group = start[IndexBits-1:GroupBits];
+      start_wrap = barrier_q[thread].valid && barrier_q[thread].rob_id[IndexBits];
+      waiting = pending_q[thread] & ~shown_q[thread];
+      model_split[thread] = start[GroupBits-1:0];
+      model_select[thread] = '0;
+      model_kind[thread] = '0;
+      model_wrap[thread] = '0;
+      found = 0;
+
+      // Walk the upper part of the barrier's group, the other groups, then its lower part
+      for (int unsigned part = 0; part <= NumGroups; part++) begin
+        group_index_t group;
+        group_mask_t mask;
+        logic [1:0] kind;
+        group = group_index_t'(start_group + group_index_t'(part % NumGroups));
+        if (part == 0) begin
+          mask = group_mask_t'('1) << start[GroupBits-1:0];
+          kind = RangeUpper;
+        end else if (part == NumGroups) begin
+          mask = ~(group_mask_t'('1) << start[GroupBits-1:0]);
+          kind = RangeLower;
+        end else begin
+          mask = '1;
+          kind = RangeFull;
+        end
+        if (found < NumRanges && (waiting[int'(group)*GroupSize+:GroupSize] & mask) != '0) begin
+          model_select[thread][found] = group_flags_t'(1) << group;
+          model_kind[thread][found] = kind;
+          model_wrap[thread][found] = start_wrap ^ (part != 0 && group <= start_group);
+          found++;
+        end
+      end
+    end
+  end
+
+  // Keep the select's registers, the acceptance counts and the wait count consistent
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_help
+    for (genvar range = 0; range < NumRanges; range++) begin : g_range
+      a_help_range :
+      assert property (@(posedge clk_i) !rst_ni ||
+          (u_select.range_q[thread][range].select == model_select[thread][range] &&
+           u_select.range_q[thread][range].kind == model_kind[thread][range] &&
+           u_select.range_q[thread][range].wrap == model_wrap[thread][range]));
+    end
+
+    a_help_split :
+    assert property (@(posedge clk_i) !rst_ni || u_select.split_q[thread] == model_split[thread]);
+
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      a_help_run :
+      assert property (@(posedge clk_i) !rst_ni ||
+          (run_q[thread][entry] <= RunBits'(AcceptWait) &&
+           (!shown_q[thread][entry] || run_q[thread][entry] != '0) &&
+           (!accepted_q[thread][entry] || shown_q[thread][entry]) &&
+           (!shown_q[thread][entry] || pending_q[thread][entry])));
+    end
+  end
+
+  a_help_wait :
+  assert property (@(posedge clk_i) !rst_ni || wait_q == '0 ||
+      (pending_q[watch_thread_q][watch_index_q] && !shown_q[watch_thread_q][watch_index_q]));
+
   // Show only pending entries, each once
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     a_shown_pending :
