@@ -4,7 +4,9 @@ Design review
 The plan of Houilles-LVP was reviewed before any RTL was written, by working
 concrete cases through it and recomputing its budgets. A second review of the
 plan added five cases (R1 to R5). Two more faults (T1 and T2) were found by
-tests after the RTL was written, and they changed the arbitration. The
+tests after the RTL was written, and they changed the arbitration. A third
+(T3) was a gap in the specification that a test exposed in the reference
+model. The
 change to thread-private line copies, with line ownership in flops, was
 reviewed in the same way before its RTL was written. The review of the
 change as planned found V1 to V4, and the review of this specification of it
@@ -180,6 +182,16 @@ of ``make test``. The Verification document says what each test checks.
      - An update shares the reads of a winning lookup of the same line of
        its thread.
      - unit ``ride``, ``make targets``, isolation runs in partitioned mode
+   * - T3
+     - A load written back, then written back again in its commit cycle,
+       was trained by the RTL but counted as a protocol error by the
+       reference model. The specification did not say which writeback a
+       commit sees.
+     - Minor
+     - A commit sees only the writebacks of earlier cycles, and its update
+       carries the value stored before its cycle (Commit). The reference
+       model now checks commits before the writebacks of the same cycle.
+     - ``protocol_errors`` (seed 2)
    * - V1
      - An update of domain 5 issued before the invalidation command chose an
        invalid way. The walk passed the set before the write landed, so a
@@ -263,6 +275,9 @@ this section. The specification written from the fixed plan changed it in a
 few places (the drop rule of verdicts, the barrier's keep term, rule C9, the
 two-stage select and a token table without destinations), and that revision
 was reviewed again before the units were integrated, which found E1 to E8.
+The engine's proofs found E9, and a review of its fix found E10. A review
+of the specification with both fixes found E11 to E15. E11 changed the
+predictor as well, and its test is a top-level test of ``dv/tests``.
 A name in the last column is a test of ``dv/replay/tests_directed.list`` or
 ``dv/replay/tests.list``, run by ``dv/replay/run.sh`` in ``make test``.
 
@@ -438,3 +453,64 @@ A name in the last column is a test of ``dv/replay/tests_directed.list`` or
      - No ``ERR_OVERWRITE`` when a counted verdict or the flush of the cycle
        frees the token.
      - ``meet_reuse_index_verdict_cycle``
+   * - E9
+     - With 256 instructions in flight, the barrier at the oldest and the
+       youngest mispredicting, the raising id (the youngest plus one) had
+       the barrier's index and the other wrap bit. The age compare ordered
+       the two neither way, the raising id was taken, and pending entries
+       fell behind the barrier.
+     - Major
+     - The kept barrier wins a tie of index, because a raising id lies one
+       past a load in flight.
+     - ``barrier_tie_full_window``, proof ``replay_barrier``
+   * - E10
+     - With 256 instructions in flight, a flush from one past the youngest
+       squashed the oldest entry, whose id has the flush's index and the
+       other wrap bit. It dropped a kept barrier and the oldest entry's
+       pending bit, and it dropped a verdict of the oldest load in the same
+       cycle, so wrong results could commit.
+     - Major
+     - An id with the flush's index and the other wrap bit is not squashed.
+       Rule C4 orders an id against the barrier in the same way.
+     - ``flush_tie_full_window``, ``flush_tie_verdict_oldest``
+   * - E11
+     - ``hlv_top`` squashed an id that was not older than the flush. With 256
+       instructions in flight, a flush from one past the youngest freed the
+       oldest load's VPQ entry, so its commit failed its check, counted a
+       protocol error and did not train. The engine kept the same load.
+     - Major
+     - ``hlv_top`` squashes by the engine's rule (ROB age): an id with the
+       flush's index and the other wrap bit is older and stays.
+     - ``flush_one_past_full_window`` (top-level)
+   * - E12
+     - At a reduced configuration the barrier's id, the load's id plus one
+       "with the carry into the wrap bit", could be read as setting an
+       unused upper bit of the port.
+     - Minor
+     - The sum is taken modulo 2\ :sup:`RobIndexBits + 1`, and unused bits
+       stay zero.
+     - Proof ``replay_barrier`` at ``HlvReplayCfgFormal``, whose ids wrap
+       every 16
+   * - E13
+     - The select note promised the oldest entry one cycle of two only while
+       its thread had priority, which alternates, so C5's premise did not
+       follow from it.
+     - Minor
+     - The note gives one of every two consecutive cycles whatever the
+       priority, and C5 names the acceptance that the bound proof assumes.
+     - Proofs ``replay_select_order`` and ``replay_select_bound``
+   * - E14
+     - No rule said when the core flushes after a refetch report. A core
+       that flushed in *v* + 3 could commit a consumer of the prediction
+       after the barrier dropped, because the load had no token.
+     - Major
+     - Rule C10: the core flushes in the cycle of the report.
+     - ``random_modes``, whose core flushes in the report's cycle and
+       checks the value of every committed instruction
+   * - E15
+     - A mispredict with the other wrap bit of an entry that had a token
+       gave a refetch report by the outcome table but none by the text of
+       the refetch report.
+     - Minor
+     - The report is defined as the last row of the outcome table.
+     - ``verdict_other_wrap_had_token``

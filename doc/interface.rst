@@ -194,8 +194,12 @@ ROB age
 Two ROB ids ``a`` and ``b`` of one thread compare by their wrap bits: if the
 wrap bits are equal, ``a`` is older when its index is lower; if they differ,
 ``a`` is older when its index is higher. An id is squashed by a flush at
-``f`` when it is not older than ``f``. The core must never have more than 256
-instructions of one thread in flight.
+``f`` when it equals ``f`` or ``f`` is older than it. An id with the index of
+``f`` and the other wrap bit is therefore not squashed. It lies 256
+instructions behind ``f``, which happens when a thread has 256 instructions
+in flight and the core flushes from one past the youngest. The core must
+never have more than 256 instructions of one thread in flight. The
+selective-replay engine compares and squashes ids by the same rules.
 
 Lookup
 ------
@@ -377,8 +381,10 @@ check passes frees the entry at the end of cycle *c*. If the load was written
 back in an earlier cycle, the commit is counted (``COMMITTED``, and
 ``CORRECT`` or ``INCORRECT`` if the lookup predicted) and its update is passed
 to the thread's training queue. If it was not written back in an earlier
-cycle, it is counted as a protocol error and does not train. A commit in the
-same cycle as a flush that squashes it is ignored.
+cycle, it is counted as a protocol error and does not train. The update
+carries the value stored before cycle *c*, so a second writeback in the
+commit cycle changes neither the count nor the update. A commit in the same
+cycle as a flush that squashes it is ignored.
 
 Two commits of one thread in one cycle are taken in port order, so a second
 commit of the same entry in that cycle fails its check. A commit of a
@@ -1110,12 +1116,16 @@ as a protocol error (see `Replay errors and modes`_).
        not consume its prediction again, but it gives a verdict.
    * - C4
      - No instruction at or younger than a valid commit barrier of its
-       thread commits. A
+       thread commits. An id with the barrier's index and the other wrap
+       bit counts as older than the barrier. A
        load is dispatched as consuming a prediction only within the credit of
        its thread in that cycle, except in refetch-only mode.
    * - C5
      - A request that is presented in at least one of every two consecutive
-       cycles is accepted within a bounded number of cycles.
+       cycles is accepted within a bounded number of cycles. The engine's
+       presentation bound is proved for a core that accepts such a request
+       after two of those cycles (see the verification guide, Replay
+       proofs).
    * - C6
      - Effects beyond the destination register are the core's to repair. A
        replayed store counts as a new store execution for memory ordering, so
@@ -1137,6 +1147,13 @@ as a protocol error (see `Replay errors and modes`_).
        execution of a squashed instruction gives no verdict after the flush
        cycle. No instruction of a thread is dispatched in a cycle in which
        that thread is flushed.
+   * - C10
+     - In the cycle in which ``refetch_o[T]`` is valid, the core flushes
+       thread *T* from the instruction after the reported load, unless a flush
+       of that cycle already squashes it, and commits no instruction of *T*
+       younger than that load in that cycle. The barrier holds such an
+       instruction only until *v* + 2, because the load had no token and
+       marked nothing.
 
 State
 -----
@@ -1271,7 +1288,8 @@ Commit barrier
 ``barrier_o[T]`` tells the core that no instruction of thread *T* at or
 younger than its ROB id may commit. Its ROB id is that of the instruction
 after the oldest mispredicted load that raised it (the load's id plus one,
-with the carry into the wrap bit), so the load itself may commit and the id
+modulo 2\ :sup:`RobIndexBits + 1`, so the carry goes into the wrap bit and
+no unused upper bit is set), so the load itself may commit and the id
 stays within 256 of every instruction in flight. The barrier is a register,
 computed at the end of each cycle *c*:
 
@@ -1283,7 +1301,11 @@ computed at the end of each cycle *c*:
   flush of *c* raises the barrier, whatever its outcome will be.
 - The barrier of *c* + 1 is valid if it is kept or raised, and its ROB id is
   the oldest of the raising verdicts' ids plus one and, if kept, the old
-  id.
+  id. A kept id and a raising id with the same index and different wrap
+  bits are ordered neither way by the age compare. This happens when a
+  thread has 256 instructions in flight, the barrier stands at the oldest
+  and the youngest mispredicts. The kept id is then the older one and
+  stays, because a raising id lies one past a load in flight.
 
 The barrier is therefore up in *v* + 1 for a mispredict in *v*, and stays
 up while anything of its thread is pending. Every pending entry is at or
@@ -1293,11 +1315,12 @@ Refetch report
 --------------
 
 ``refetch_o[T]`` is valid in *v* + 1 with the ROB id of the oldest mispredict
-verdict of thread *T* presented in *v* that found no live token and whose
-entry has never had a token (the last row of the outcome table), and that
-the flush of *v* does not squash. The core flushes everything younger than
-that load, as it would without the engine. A flush in *v* + 1 does not
-withdraw the report.
+verdict of thread *T* presented in *v* whose outcome is the last row of the
+outcome table, and that the flush of *v* does not squash. Such a verdict found
+no live token, and its entry is not valid, has another wrap bit or has never
+had a token. The core flushes everything younger than that load, as it would
+without the engine (rule C10). A flush in *v* + 1 does not withdraw the
+report.
 
 Replay requests
 ---------------
@@ -1333,14 +1356,17 @@ Which slot a request takes is free. An entry is shown in at most one slot,
 and only while it is pending at the start of the cycle, so a request is
 withdrawn in the cycle after its acceptance or after a flush that squashes
 it. Note that the oldest pending entry of a thread is shown in at least one
-of every two cycles in which it is the oldest and its thread has priority,
-so a producer is never starved by its consumers.
+of every two consecutive cycles in which it is the oldest, whichever thread
+has priority, because a thread with candidates always takes a slot and the
+entry is first in its own order unless it was shown in the cycle before. A
+producer is therefore never starved by its consumers, and the premise of C5
+holds for it.
 
-Flush
------
+Replay flush
+------------
 
 A flush of thread *T* in cycle *f* from ROB id *F* squashes every entry of
-*T* whose ROB id is not older than *F*, and at the end of *f* it clears
+*T* whose ROB id is *F* or younger than *F*, and at the end of *f* it clears
 their valid and pending bits and frees every live token of *T* whose load is
 squashed, with its column clear. It never changes anything of the other
 thread. A verdict, issue report or acceptance of a squashed entry in *f* is
@@ -1349,6 +1375,13 @@ The core must ignore a request for a squashed entry shown in *f*, and the
 engine withdraws it in *f* + 1. Registers are not changed by a flush,
 because the core reallocates a squashed destination before any instruction
 reads it.
+
+*F* names an instruction of *T* in flight or the id one past the youngest.
+With 256 instructions in flight, that id has the index of the oldest
+instruction and the other wrap bit, and the age compare orders the two
+neither way. Such an id is taken as older than *F* and is not squashed,
+so a flush that follows the youngest instruction squashes nothing. Rule C4
+orders an id against the commit barrier in the same way.
 
 Replay errors and modes
 -----------------------
@@ -1561,6 +1594,9 @@ Protocol models
 ---------------
 
 The replay rules were model-checked in Murphi before the RTL was written.
+Neither model has ROB id wrap, so the tie of a kept barrier with a raising
+id and the flush from one past the youngest of a full window are checked
+only by directed tests and by the barrier proof (see the verification guide).
 ``make model`` runs both models with rumur (outside CI), each under a limit
 of five minutes. ``model/replay_protocol.m`` is the protocol between the
 engine and an abstract core at the transaction level: thread 0 has four
