@@ -72,7 +72,7 @@ testbench once. The unit and top-level testbenches are built with coverage
 instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
 far longer than running them. The trace bench is built without coverage. The
 top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
-when the suite ends. Seeds are fixed in the lists, which hold 55 tests in 72
+when the suite ends. Seeds are fixed in the lists, which hold 56 tests in 73
 runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
 reported but not counted.
 
@@ -99,6 +99,12 @@ reported but not counted.
        predicted; a reallocation landing in C0 and C1 of a lookup
    * - ``flush_writeback_same_cycle``, ``protocol_errors``
      - Flush against a writeback of the same load; failed checks
+   * - ``flush_one_past_full_window``
+     - Thread 0 has 256 instructions in flight (ROB ids 0x000 to 0x0FF) and
+       32 loads holding every entry of its VPQ range. A flush from 0x0FF
+       frees only the youngest entry, which its refetch gets back. A flush
+       from 0x100 squashes nothing, so 0x000 and every other load commit
+       with no protocol error and train
    * - ``regs_reset_access``
      - Reset values, access types, byte strobes and every PSLVERR case,
        through the offsets of ``sw/hlv_regs.h``
@@ -767,6 +773,20 @@ on top of the model's check.
    * - ``apb_*``
      - Register map, reset values, ``PSLVERR`` cases, sticky errors,
        ``CLEAR`` and the holding register
+   * - ``barrier_tie_full_window``, ``flush_tie_full_window``,
+       ``flush_tie_verdict_oldest``, ``verdict_other_wrap_had_token``
+     - Ids at the wrap, the failing cases of E9, E10 and E15: a full window
+       whose youngest load mispredicts while the barrier stands at the
+       oldest, a flush from one past the youngest, alone and beside a
+       verdict of the oldest, and a mispredict with the other wrap bit of an
+       entry that had a token
+   * - ``rate_requests_lower_part``, ``rate_requests_lower_behind``,
+       ``rate_requests_two_groups_behind``, ``slots_thread1_alone``
+     - States that the other tests miss (see `Replay coverage`_). The lower
+       part of the barrier's group is the second range after the upper part
+       or after a group behind it, two groups behind the barrier's group are
+       the first two ranges, and thread 1 holds all its tokens and all four
+       request slots.
 
 .. list-table:: Rates and latencies measured by the directed tests (``make test``)
    :header-rows: 1
@@ -797,6 +817,253 @@ on top of the model's check.
      - 1
      - 1
 
+Replay coverage
+---------------
+
+``make coverage`` measures the engine on its own, next to the figures of
+the whole RTL. ``dv/coverage/run.sh`` merges only the data files of the
+replay suite (``build/test/coverage/replay``), so that no other testbench
+adds to the engine's figures, and reports the lines and branches of
+``rtl/hlv_replay_*.sv`` in the way described in `Coverage`_. With coverage
+on, ``dv/replay/run.sh`` also compiles the cover modules of
+``dv/cover/cover_replay.f`` into the testbench. The script fails when an
+engine figure is below its target or missing, and when an engine cover
+point was never hit.
+
+.. list-table:: Engine coverage, replay suite only
+   :header-rows: 1
+   :widths: 20 15 40 25
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines
+     - 90%
+     - 99.8% (973 of 975)
+     - ``make coverage``
+   * - Branches
+     - 90%
+     - 100.0% (97 of 97)
+     - ``make coverage``
+
+The engine has no exclusion of its own. The ``ifndef SYNTHESIS`` rule of
+``dv/coverage/lcovrc`` removes its assertion blocks, 65 lines and 10
+branches, as it does for the rest of the RTL.
+
+Two lines stay uncovered. They are the body of ``hlv_replay_token_bits`` in
+``hlv_replay_pkg``, which runs only while the parameters are elaborated.
+
+Replay cover points
+~~~~~~~~~~~~~~~~~~~
+
+The engine's cover points are ``cover property`` statements in the
+``hlv_cover_replay_*`` modules, which ``dv/cover/hlv_cover_replay_bind.sv``
+binds into ``hlv_replay_top``, ``hlv_replay_token``, ``hlv_replay_window``,
+``hlv_replay_verdict`` and ``hlv_replay_select``. A point of
+``hlv_replay_top`` reads its ports only. The others read the ports of their
+unit and its registered state (``*_q``), so they must follow that state
+when it is renamed. No point reads inside ``hlv_replay_rename``. Two points
+need a register's vector and read it from the window instead: the entry
+that names a register as destination holds the vector that its dispatch
+wrote there, and the column clears keep both equal. Verilator counts the
+points of a generate loop as one, so every slot and thread has a statement
+of its own. There are 59 points, and ``make coverage`` lists them with the
+others in ``build/coverage/cover_points.txt``.
+
+In the table, R1 to R14 name the failing case of each finding of the
+engine's design review (``doc/design_review.rst``, section "Selective-replay
+engine"), and "Same cycle" a row of the table "Outcomes of replay transfers
+that meet in one cycle" of the interface specification. The test named in
+the last column hits the point on its own, and other tests may hit it too.
+
+.. list-table:: Replay cover points
+   :header-rows: 1
+   :widths: 32 12 34 22
+
+   * - Point
+     - Case
+     - Shows
+     - Hit by
+   * - ``c_slot0_thread0_accepted`` to ``c_slot3_thread0_refused``
+     - Slots
+     - A request of thread 0 in each slot, accepted and refused
+     - ``chain_select_timing``
+   * - ``c_slot1_thread1_accepted`` to ``c_slot3_thread1_refused``
+     - Slots
+     - A request of thread 1 in slots 1 to 3, accepted and refused
+     - ``hold_both_threads``
+   * - ``c_slot0_thread1_accepted``, ``c_slot0_thread1_refused``
+     - Slots
+     - A request of thread 1 in slot 0, accepted and refused
+     - ``slots_thread1_alone``
+   * - ``c_credit_full_thread0``, ``c_credit_full_thread1``
+     - Credit
+     - A credit of 16
+     - ``reset_first_cycle``
+   * - ``c_credit_zero_thread0``
+     - Credit
+     - Every token of thread 0 live
+     - ``meet_token_freed_and_granted``
+   * - ``c_credit_zero_thread1``
+     - Credit
+     - Every token of thread 1 live
+     - ``slots_thread1_alone``
+   * - ``c_verdict_correct``
+     - Verdict
+     - A counted correct verdict
+     - ``meet_two_verdicts_one_cycle``
+   * - ``c_verdict_mispredict``
+     - Verdict
+     - A counted mispredict
+     - ``latency_barrier``
+   * - ``c_verdict_dropped_pending``
+     - Verdict
+     - A verdict dropped as pending
+     - ``r3_pending_load_verdict``
+   * - ``c_verdict_dropped_freed``
+     - Verdict
+     - A verdict dropped as freed
+     - ``verdict_after_free``
+   * - ``c_verdict_no_token``
+     - Verdict
+     - A verdict of a load that never had a token
+     - ``verdict_without_token``
+   * - ``c_barrier_raised``
+     - Barrier
+     - A barrier rises
+     - ``latency_barrier``
+   * - ``c_barrier_moved_older``
+     - Barrier
+     - A valid barrier moves to an older id
+     - ``meet_two_mispredicts_consecutive``
+   * - ``c_barrier_dropped_by_drain``
+     - Barrier
+     - A barrier drops with nothing pending and no flush
+     - ``meet_two_mispredicts_consecutive``
+   * - ``c_barrier_dropped_by_flush``
+     - Barrier
+     - A barrier drops because a flush squashes its id
+     - ``meet_flush_verdict_match``
+   * - ``c_stale_source_at_issue``
+     - Issue
+     - An issue report with a stale source
+     - ``chain_select_timing``
+   * - ``c_select_lower_part_second_range``
+     - Select
+     - The lower part of the barrier's group as second range
+     - ``rate_requests_lower_part``
+   * - ``c_r1_flush_squashes_issued_consumer``
+     - R1
+     - A flush squashes an issued entry whose vector holds a live token
+     - ``r1_squashed_consumer``
+   * - ``c_r2_flush_after_replay``
+     - R2
+     - A flush in the cycle after an acceptance spares the accepted entry and
+       squashes younger ones
+     - ``r2_replayed_store``
+   * - ``c_r3_correct_verdict_of_pending_load``
+     - R3
+     - A correct verdict of a pending load is dropped
+     - ``r3_pending_load_verdict``
+   * - ``c_r4_reset_under_barrier``
+     - R4
+     - Reset while a barrier is up
+     - ``r4_reset_mid_replay``
+   * - ``c_r5_accept_and_issue``
+     - R5, same cycle
+     - An acceptance and an issue report of the same entry
+     - ``r5_accept_wins_over_issue``, ``meet_accept_and_issue``
+   * - ``c_r6_match_and_issue_of_dependent``
+     - R6, same cycle
+     - A dependent selected for the first time in the match cycle
+     - ``r6_select_in_match_cycle``, ``meet_match_and_issue``
+   * - ``c_r7_grants_in_consecutive_cycles``
+     - R7
+     - Grants to one thread in two consecutive cycles
+     - ``r7_credit_after_grants``
+   * - ``c_r8_match_marks_predicted_load``
+     - R8
+     - A match marks a load that holds a token
+     - ``r8_dependence_through_registers``
+   * - ``c_r9_both_threads_refused``
+     - R9
+     - Both threads shown in a cycle with a refused slot
+     - ``r9_threads_take_turns``
+   * - ``c_r10_request_below_barrier_index``
+     - R10
+     - A request whose index is below its barrier's index after the wrap
+     - ``r10_oldest_first_after_wrap``
+   * - ``c_r11_read_of_last_group``
+     - R11
+     - A source written by the previous dispatch group
+     - ``r11_dispatch_bypass``
+   * - ``c_r12_no_destination``
+     - R12
+     - A dispatch with sources and no destination
+     - ``r12_no_destination``
+   * - ``c_r13_verdict_counted_under_barrier``
+     - R13
+     - A verdict counted for a load at or younger than its thread's barrier
+     - ``r13_verdict_every_execution``
+   * - ``c_r14_request_squashed``
+     - R14
+     - A request shown for an entry that the flush of the same cycle squashes
+     - ``r14_request_withdrawn_after_flush``
+   * - ``c_meet_verdict_free_and_dispatch_reader``
+     - Same cycle
+     - A counted verdict frees a token that a dispatched source holds
+     - ``meet_verdict_and_dispatch``
+   * - ``c_meet_two_verdicts_counted``
+     - Same cycle
+     - Two verdicts of one thread counted together
+     - ``meet_two_verdicts_one_cycle``
+   * - ``c_meet_flush_and_verdict_first_cycle``,
+       ``c_meet_flush_and_verdict_match_cycle``
+     - Same cycle
+     - A flush squashes a verdict in its first or in its match cycle
+     - ``meet_flush_verdict_first``, ``meet_flush_verdict_match``
+   * - ``c_meet_accept_producer_and_reader``
+     - Same cycle
+     - An acceptance and an issue report reading its destination
+     - ``meet_accept_producer_and_reader``
+   * - ``c_meet_accept_and_match``
+     - Same cycle
+     - An acceptance and a match of the same entry
+     - ``meet_accept_and_match``
+   * - ``c_meet_issue_after_dispatch``
+     - Same cycle
+     - An issue report in the cycle after its dispatch
+     - ``meet_issue_after_dispatch``
+   * - ``c_meet_dispatch_over_match``
+     - Same cycle
+     - A dispatch reallocates a register that a match marks
+     - ``meet_dispatch_wins_over_match``
+   * - ``c_meet_token_freed_and_granted``
+     - Same cycle
+     - A token freed and a grant in one thread and cycle
+     - ``meet_token_freed_and_granted``
+   * - ``c_meet_accept_and_flush``
+     - Same cycle
+     - An acceptance of an entry that the flush squashes
+     - ``meet_accept_and_flush``
+   * - ``c_meet_verdict_and_accept``
+     - Same cycle
+     - A verdict and an acceptance of the same load
+     - ``meet_verdict_and_accept``
+   * - ``c_meet_consecutive_mispredicts``
+     - Same cycle
+     - Mispredicts of one thread in consecutive cycles
+     - ``meet_two_mispredicts_consecutive``
+   * - ``c_meet_dispatch_over_live_token``
+     - Same cycle
+     - A dispatch into an entry whose token is live
+     - ``meet_dispatch_live_token``
+   * - ``c_meet_ctrl_write_and_dispatch``
+     - Same cycle
+     - A ``CTRL`` write and a predicted load dispatched together
+     - ``meet_ctrl_write_and_dispatch``
+
 Replay assertions
 -----------------
 
@@ -812,24 +1079,353 @@ of its cycle, never twice, and both threads get a slot when both have
 candidates (``hlv_replay_select``), and no output shows a transfer while
 ``ready_o`` is low (``hlv_replay_top``).
 
+Replay proofs
+-------------
+
+``make formal`` runs the engine's proofs at ``HlvReplayCfgFormal``: eight
+entries per thread, eight registers, two tokens per thread and select groups
+of two entries. ``formal/hlv_formal_replay_top.sv`` (tasks of
+``formal/replay.sby``) drives ``hlv_replay_top`` as a core that keeps the
+rules of the core:
+
+- Each thread has a ROB of at most eight instructions. A dispatch takes the
+  next ids in slot order, never in a cycle in which its thread is flushed,
+  and a flush names an id in flight.
+- A destination is a free register. A source is a register of the own
+  thread written by an older instruction or already committed, or one that
+  no dispatch has written since reset. A committed register can be freed at
+  any later cycle.
+- An issue report names an instruction in flight with its own destination
+  and sources as above. A verdict names a predicted load that has executed
+  since its last verdict, once per cycle at most.
+- The oldest instruction commits once it has executed and has its verdict,
+  and only when it is older than the barrier and is neither accepted nor
+  squashed in that cycle.
+- Transfers are presented only while ``ready_o`` is high, and a reset
+  squashes everything in flight.
+
+The harness keeps the token that each entry holds, by the credit rule and
+the table of verdict outcomes, and reads the token tables, the window and
+the verdict stage by hierarchical reference. It reads nothing inside
+``hlv_replay_rename``. The token and request tasks free the register
+table's outputs (``cutpoint``), so they hold whatever vectors and stale
+flags it gives. The barrier task takes two rules of those outputs as
+assumptions, and the rename task checks them on the whole engine, to depth
+5 only: a dispatch vector names only tokens that are live and not freed in
+that cycle or granted to an older load of its thread in that cycle, and an
+issue report is stale only when a source's producer is pending.
+
+``formal/hlv_formal_replay_select.sv`` (``formal/replay_select.sby``) drives
+``hlv_replay_select`` alone. Its pending bits and barriers are free within
+the window's rules: a thread with a pending entry has a barrier that was
+also valid in the previous cycle and has only moved to an older id, and
+every pending entry is at or younger than both. The core accepts a request
+once it has been shown in at least one of every two cycles for two cycles
+(C5), and an accepted entry is not pending in the next cycle. The window's
+rules are the barrier property of the barrier task below.
+
+The bound task is proved by k-induction to depth 13. The harness asserts
+helper invariants (``a_help_*``) that keep the induction to states the
+select can reach, and the bound task proves them together with the bound:
+
+- The range registers of ``hlv_replay_select`` hold the first two parts, in
+  age order from the barrier of the previous cycle, that had an entry
+  pending and not shown in that cycle. The split register holds that
+  barrier's offset in its group.
+- The acceptance count of an entry never passes two, and it is at least one
+  in the cycle after the entry was shown. An entry shown in the previous
+  cycle was pending then, and an entry accepted in the previous cycle was
+  shown then.
+- While the wait is counted, the watched entry was pending and not shown in
+  the previous cycle.
+
+The order task leaves the helpers out.
+
+.. list-table:: Replay proofs (``make formal`` within ``make ci``)
+   :header-rows: 1
+   :widths: 20 16 46 18
+
+   * - Task
+     - Kind
+     - Property
+     - Result
+   * - ``replay_tokens``
+     - k-induction, depth 3
+     - A grant takes a free token, two grants of a cycle never share one,
+       and a counted verdict frees a live token that no other verdict of
+       the cycle frees. Every live token belongs to exactly one entry that
+       holds it by the specification, and a token is freed exactly in the
+       cycle in which its load's hold ends (verdict, flush or overwrite).
+     - Pass, 27 s
+   * - ``replay_withdraw``
+     - k-induction, depth 3
+     - A request shown in the cycle in which a flush squashes its entry is
+       not shown in the next cycle.
+     - Pass, 16 s
+   * - ``replay_barrier``
+     - BMC, depth 11
+     - Every pending entry is in flight, is at or younger than a valid
+       barrier of its thread and is shown by its own ROB id. Nothing pending
+       commits.
+     - Pass, 287 s
+   * - ``replay_rename``
+     - BMC, depth 5
+     - The two rules of the register table's outputs that the barrier task
+       assumes
+     - Pass, 81 s. Five steps reach dispatches that read live tokens but
+       no stale register, so the second rule is not exercised.
+   * - ``replay_select_order``
+     - PDR
+     - The oldest pending entry of a thread is shown in at least one of
+       every two cycles, and a request shows only a pending entry.
+     - Pass, 11 s
+   * - ``replay_select_bound``
+     - k-induction, depth 13
+     - Under C5, a pending entry is shown within 12 cycles, counted from
+       the last cycle in which an older entry of its thread became pending.
+     - Pass, 86 s
+
+The cover tasks reach a token freed by a counted verdict in each thread, by
+a flush and by an overwrite, a grant in a cycle that frees a token, pending
+entries in both threads, a commit under a raised barrier, a request of an
+entry squashed in its cycle, requests of both threads in one cycle, the
+oldest entry shown after a cycle without, and an entry shown after waiting
+three cycles (``replay_cover``, ``replay_select_cover``).
+
+Before the fix of design review E9, the barrier task failed on a fault of
+``hlv_replay_verdict``. When a thread
+has 256 instructions in flight (eight at this configuration) and its barrier
+stands at the oldest of them, a mispredict of the youngest raises an id
+exactly 256 above the barrier. The two ids have the same index and differ
+in the wrap bit, so neither is older by the ROB age rule, and the oldest
+pick takes the verdict's id over the kept barrier. The counterexample:
+
+.. list-table:: Barrier counterexample (thread 0, ``HlvReplayCfgFormal``)
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Stimulus and state
+   * - 2 to 6
+     - Ids 0 to 8 are dispatched. The mispredict verdict of load 0 in cycle
+       4 raises the barrier to 1, load 0 commits in cycle 5, and its match
+       marks entries pending, so ids 1 to 8 are in flight in cycle 6.
+   * - 7
+     - Mispredict verdict of load 8, the youngest.
+   * - 8
+     - Expected by the specification: the barrier stays at 1, the older of
+       1 and 9. Observed: the barrier is 9 (index 1, wrap bit set), so the
+       pending entries 3, 5 and 6 compare older than the barrier and may
+       commit. The task reported the failure in step 9.
+
+The kept barrier now wins such a tie, and the task passes to depth 11.
+The window's rules that the select harness assumes are this barrier
+property, proved to that depth only.
+
+Every property also runs in simulation. ``dv/replay/hlv_replay_props.sv``
+binds ``hlv_replay_props`` into every ``hlv_replay_top`` at its own
+configuration, and ``dv/replay/run.sh`` compiles it, so the replay tests
+check it at ``HlvReplayCfgDefault``. It keeps the same token shadow and
+checks the token, barrier and request properties above. For presentation
+it checks the oldest-entry form, because the bound of 12 cycles is proved
+only at the formal configuration.
+
 Replay mutants
 --------------
 
-Rows M47 to M79 of ``dv/mutants/mutants.tsv`` are the engine's 30
+Rows M47 to M83 of ``dv/mutants/mutants.tsv`` are the engine's 30
 deliberate test bugs, 15 in control logic and 15 in data logic, drawn by
 ``BLOCK=replay dv/mutants/draw.sh``. Each names a regular expression of the
 replay tests. ``dv/replay/run.sh`` runs the directed tests first, so a
-caught row stops within seconds of its build. Three rows drawn first left
+caught row stops within seconds of its build. Seven rows drawn first left
 the table: M48, whose fault text the draw script wrote wrong so that it did
-not build, and M52 and M57, whose decoder lines were rewritten. M77 to M79
-were drawn in their place. M56 and M67 survive and are waived in
-``dv/mutants/waivers.tsv``: their faults show only when the youngest
-pending entries wrap into the barrier's group below the barrier index, a
-state that no replay test builds yet.
+not build, M52 and M57, whose decoder lines were rewritten, and M62, M65,
+M68 and M72, whose lines left ``hlv_replay_rename`` when the register table
+was split into banks. M77 to M83 were drawn in their place. Every row is
+caught and none is waived. M56 and M67, which drop the lower part of the
+barrier's group from the select ranges, are caught by
+``rate_requests_lower_part``.
 
 Not covered in the engine
 -------------------------
 
-No SymbiYosys proof runs on the engine yet, and its line, branch and cover
-point closure is not set (``make coverage`` counts its lines with the
-rest of the RTL). No gate-level simulation or layout has been run on it.
+``make gls`` runs the engine's netlist at ``HlvReplayCfgLayout`` in Icarus
+Verilog from unknown values. Its directed test covers a mispredict, its
+replay and the counters, but it drives no flush, no load without a token and
+no APB write, so those paths of the netlist are checked for unknown values
+only while idle. ``make pnr`` signs off ``hlv_replay_token``,
+``hlv_replay_select`` and ``hlv_replay_ctx``. The detailed routing of
+``hlv_replay_window`` and ``hlv_replay_rename`` did not finish (see the
+README's known issues). No proof runs at the default configuration, and the
+barrier and register-table proofs are bounded.
+
+Benefit of the selective-replay engine
+--------------------------------------
+
+``make benefit`` compares, on the project's own RISC-V programs, the
+instructions that the engine replays after a value mispredict with the
+instructions that a refetch would discard for the same mispredict. It runs
+outside CI, needs the packages gcc-riscv64-unknown-elf and qemu-user, and
+fails when a tool is missing. It takes a few minutes and writes
+everything under ``$(BUILD)/benefit``.
+
+``dv/workloads/benefit.sh`` builds every program of ``dv/tests/cases`` with
+the flags of ``make workloads`` and runs it under ``qemu-riscv64
+-one-insn-per-tb -d cpu,nochain``. ``dv/workloads/dependence_trace.py``
+disassembles every executed PC with ``riscv64-unknown-elf-objdump`` and
+writes one line per instruction with its destination and source registers,
+the value of a load, and the address of a load or store taken from the
+logged registers. A trace stops after the same 20,000 loads as the committed
+load traces. The bench ``dv/workloads/tb_benefit.sv`` steps the predictor's
+reference model (``hlv_model``, unchanged) cycle by cycle in last-four mode
+and answers for the block with the model's own expected responses. The
+predictions, and the cycle in which a training update becomes visible to
+lookups, are therefore those of the specification. Before it reports, the
+bench checks its counts of lookups, predictions, mispredicts and commits
+against the model's event counters and stops on any disagreement.
+
+Each program runs alone on thread 0 with the following timing.
+
+.. list-table:: Timing model of make benefit
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Model
+   * - Rename
+     - Four instructions a cycle in program order, at most three of them
+       loads, each load presented as a lookup. Rename stops while 256
+       instructions are between rename and commit.
+   * - Dispatch
+     - Three cycles after rename, with the lookup response. A predicted load
+       takes a token when the credit of that cycle allows, in slot order.
+   * - Verdict
+     - Every load reaches its verdict and writeback a fixed latency *L*
+       after dispatch. Other instructions complete one cycle after dispatch.
+   * - Tokens
+     - 16. A token is held from dispatch to the match cycle after the
+       verdict and can be granted again from the next cycle.
+   * - Commit
+     - In order, four a cycle, at most two loads with a VPQ entry (the commit
+       ports), a load no earlier than the cycle after its verdict. Training
+       happens at commit, in order, in the model.
+
+A mispredict is a predicted load whose loaded value differs from the
+prediction. Its window is the instructions younger than the load and
+dispatched before its verdict. A refetch discards the whole window. The
+replay set is the part of the window whose sources depend on the load
+through registers, directly or through other results. A register becomes
+dependent when an instruction with a dependent source writes it, and clean
+again when an instruction without one writes it. ``x0`` never carries a
+dependence. A mispredicted load that got no token falls back to refetch, and
+the table counts it as a refetch fallback only. The replay and discard
+averages are taken over the mispredicts that held a token.
+
+The model makes these assumptions, and you should read the figures with
+them in mind.
+
+- Every instruction of the window is taken to have issued before the
+  verdict with the predicted value. The replay count is therefore an upper
+  bound, because the engine does not replay a consumer selected after the
+  verdict.
+- Recovery takes no time. Replays and refetches do not move later
+  instructions, and every mispredict is measured alone on the same
+  timeline, so overlapping windows count in each. Only the committed path is
+  traced, so branches are predicted perfectly.
+- Every load has the same latency. 8, 32 and 96 cycles stand for hits in the
+  first and second cache levels and a miss. At 96 cycles the ROB limits the
+  window.
+- Memory dependences are not replayed by the engine but repaired by the core
+  (rule C6). The column "Store-to-load" gives the share of replayed
+  mispredicts whose replay set holds a store that a younger load of the
+  window reads at its actual address. The core flushes from that load, and
+  the counts do not include this flush. Addresses that the wrong value
+  produced are not known and are not checked.
+- A replayed branch redirects when its outcome changed (rule C6). The column
+  "Dependent branch" gives the share of replayed mispredicts whose replay
+  set holds a branch or jump. Whether its outcome changed is not evaluated.
+
+Both counter profiles are run, the 5-bit profile (threshold 16, penalty 16)
+being the one selected after reset and the 4-bit profile (threshold 9,
+penalty 3) the one meant for a re-execute core. The totals over the six
+programs are given below, and ``make benefit`` prints the same figures for
+every program.
+
+.. list-table:: Totals of make benefit, six programs, 600,993 instructions, 118,635 loads
+   :header-rows: 1
+   :widths: 10 10 10 11 12 12 11 12 12
+
+   * - Latency
+     - Profile
+     - Predicted
+     - Mispredicts
+     - Replayed per mispredict
+     - Discarded by refetch per mispredict
+     - Refetch fallback
+     - Dependent branch
+     - Store-to-load
+   * - 8
+     - 5-bit
+     - 24,355
+     - 3,154
+     - 4.31
+     - 29.11
+     - 0.0%
+     - 23.9%
+     - 8.9%
+   * - 32
+     - 5-bit
+     - 17,881
+     - 2,258
+     - 4.76
+     - 123.68
+     - 1.7%
+     - 19.8%
+     - 35.1%
+   * - 96
+     - 5-bit
+     - 10,472
+     - 841
+     - 5.82
+     - 240.44
+     - 1.3%
+     - 3.6%
+     - 82.0%
+   * - 8
+     - 4-bit
+     - 31,051
+     - 7,035
+     - 3.94
+     - 28.93
+     - 0.0%
+     - 27.3%
+     - 4.3%
+   * - 32
+     - 4-bit
+     - 22,229
+     - 4,630
+     - 3.58
+     - 123.71
+     - 7.4%
+     - 44.3%
+     - 19.7%
+   * - 96
+     - 4-bit
+     - 12,225
+     - 1,577
+     - 5.59
+     - 240.26
+     - 1.1%
+     - 9.9%
+     - 62.8%
+
+Fewer loads are predicted at longer latencies because every load holds its
+VPQ entry from lookup to commit, and a thread has 32. At 8 cycles the model
+also drops committed loads from training with a full queue (up to 45% of
+them in ``stream``), because one thread commits up to two loads a cycle and
+its training lane takes one. The trace runs of ``make targets`` commit at
+most one load with a VPQ entry per thread and cycle, so they do not show
+these drops. ``stream`` loads pseudo-random values, each from its own
+instruction, and gets no prediction. To run other points, set ``LATENCIES``
+(in cycles) and ``PROFILES`` (``five``, ``four``), for example
+``make benefit LATENCIES="8 16"``.
