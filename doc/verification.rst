@@ -689,14 +689,14 @@ The core model (``dv/replay/hlv_replay_core.svh``) generates a program for
 each thread (ALU operations, loads, stores and branches over a few
 architectural registers and addresses), computes every instruction's golden
 result with an in-order interpreter, and runs the program out of order
-under rules C1 to C9. It renames onto the 512 registers, marks loads as
+under rules C1 to C10. It renames onto the 512 registers, marks loads as
 consuming a prediction within the credit, with a wrong prediction at a set
 rate, selects up to six instructions a cycle, forwards stores to loads,
 gives a verdict for every non-void execution of a predicted load, voids
 executions on an acceptance, repairs replayed stores and branches by
-flushes (C6), refetches after refetch reports, flushes at random, holds the
-request slots not ready at random or for long stretches, and commits in
-order behind the barriers.
+flushes (C6), flushes in the cycle of a refetch report (C10), flushes at
+random, holds the request slots not ready at random or for long stretches,
+and commits in order behind the barriers.
 
 At every commit it checks that the instruction's last execution read the
 golden source values, address and memory value, which is the end-to-end
