@@ -16,16 +16,17 @@ committed loads train the table. The core-side ports have no backpressure.
 The block runs on one clock at 400 MHz on ASAP7 with one active-low
 asynchronous reset.
 
-This is release 1.0. It passes `make ci`, `make synth` at 400 MHz with
-positive slack, `make gls`, and `make pnr` for each of the ten units at
-the layout configuration. No known issue is a missing feature, a data
-corruption or a hang.
-
-The repository also holds the first companion block, the selective-replay
-engine `hlv_replay_top` (see the section Selective-replay engine). It is
-not part of release 1.0. Its RTL runs in `make ci`, but it has no proofs,
-layout or gate-level run yet, and its synthesis at full size has not
-finished (see Known issues).
+This is release 1.1. It contains the predictor of release 1.0 and the first
+companion block, the selective-replay engine `hlv_replay_top` (see the
+section Selective-replay engine), each usable alone. Release 1.1 changes one
+rule of the predictor: a flush no longer squashes an id with the flush's
+index and the other wrap bit, which a core with 256 instructions in flight
+gives when it flushes from one past the youngest (interface specification,
+ROB age). Both blocks pass `make ci`, `make synth` at 400 MHz with positive
+slack and `make gls`. `make pnr` signs off the ten units of the predictor
+and three of the five units of the engine at their layout configurations;
+the routing of the other two did not finish (see Known issues). No known
+issue is a missing feature, a data corruption or a hang.
 
 ```
  lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
@@ -210,7 +211,7 @@ they are replayed.
 - APB4 registers, 11 event counters of 48 bits per thread, and the C
   header `sw/hlv_replay_regs.h`.
 
-The core must follow the rules C1 to C9 of the interface specification
+The core must follow the rules C1 to C10 of the interface specification
 (chapter "Selective-replay engine"), which also gives the ports, the cycle
 behaviour, the registers and the outcome of every pair of transfers that
 meet in one cycle. `doc/architecture.rst` describes the units, and
@@ -231,23 +232,59 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Engine tests checked against the reference model and the end-to-end rule | all pass | 56 directed and 9 random runs, all pass | `make test` |
+| Engine tests checked against the reference model and the end-to-end rule | all pass | 64 directed and 9 random runs, all pass | `make test` |
 | Dispatches, issue reports and verdicts per cycle | 4, 6, 3 | 4.00, 6.00, 3.00 | `make test` |
 | Barrier after a mispredict verdict | 1 cycle | 1 | `make test` |
 | First request after a mispredict verdict | 3 cycles | 3 | `make test` |
 | Requests per cycle, one thread with enough pending entries, two threads | 4 | 4.00 | `make test` |
+| Line and branch coverage of the engine's RTL from its own tests | 90% and 90% | 99.8% (973 of 975) and 100.0% (97 of 97) | `make coverage` |
+| Engine cover points hit | all | 59 of 59 | `make coverage` |
+| Engine proofs at `HlvReplayCfgFormal` (tokens, withdrawal, barrier, register table, oldest entry shown, presentation bound) and cover tasks | all pass | 6 proofs and 2 cover tasks pass: 4 by induction, the barrier to depth 11 and the register table to depth 5 (bounded) | `make formal` |
+| Engine mutants caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +203.3 ps, TNS 0 | `make synth SYNTH_TOP=hlv_replay_top` |
+| Standard cells and area, full size | | 523,855 cells, 61,400 um2 | `make synth SYNTH_TOP=hlv_replay_top` |
+| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 5 | 3 of 5; the routing of `hlv_replay_window` and `hlv_replay_rename` did not finish (see Layout) | `make pnr` |
+| Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
-| Synthesis at full size, 400 MHz | positive slack | did not finish (see Known issues) | `make synth SYNTH_TOP=hlv_replay_top` |
+
+The engine's cells at full size (`make synth SYNTH_TOP=hlv_replay_top`) are
+mostly flops and the decoders around them:
+
+| Unit | Cells | Area (um2) |
+| --- | --- | --- |
+| `hlv_replay_rename` (eight banks of 64 registers, 39,129 cells each) | 314,636 | 34,932 |
+| `hlv_replay_window` with `hlv_replay_verdict` (16,610 cells) | 181,081 | 23,133 |
+| `hlv_replay_select` | 12,239 | 1,299 |
+| `hlv_replay_token` | 8,760 | 1,047 |
+| `hlv_replay_counters` in `hlv_replay_ctx` | 6,721 | 957 |
+| The rest of `hlv_replay_ctx` and `hlv_replay_top`, which synthesis merges | 418 | 45 |
+
+`make benefit` measures, outside CI and with no target, what the engine
+saves on the project's six RISC-V programs, with the loads predicted by the
+predictor's reference model in last-four mode (see the verification guide,
+Benefit of the selective-replay engine, for its timing model and limits).
+With the 5-bit counter profile, a mispredict replays 4.31, 4.76 and 5.82
+instructions on average where a refetch would discard 29.11, 123.68 and
+240.44, at load latencies of 8, 32 and 96 cycles. 0.0%, 1.7% and 1.3% of
+the mispredicts found no token and fell back to refetch. With the 4-bit
+profile the figures are 3.94, 3.58 and 5.59 replayed against 28.93, 123.71
+and 240.26 discarded, with 0.0%, 7.4% and 1.1% refetched. The replay counts
+are upper bounds, because every instruction of the window is taken to have
+read the prediction.
 
 ## Building and testing
 
 `make ci` is the test command of the repository. CI calls it through
 `.ci/run`, which installs the packages it needs and runs `make -k -j 6 -O ci`.
-On an 8-core machine `.ci/run` took about 30 minutes before the engine
-joined it. With the engine's tests and its 30 mutants, whose testbench
-builds take about three minutes each, a run of this state was still in its
-mutants after 45 minutes (see Known issues). The other targets run outside
-CI.
+A run of this state from a clean clone took 34 minutes on an 8-core
+machine with 23 GB, with the compiler cache of the mutants starting empty.
+The other targets run outside CI.
+
+`make mutants` first builds one unmodified copy of each testbench and keeps
+its compiled objects in a ccache folder under `build/mutants`, so that each
+mutant copy recompiles only the files that its fault changes. The top-level
+testbench is built with Verilator's gate pass turned off (`-fno-gate`),
+because that pass took 371 of the 400 s of its verilation.
 
 | Command | What it does |
 | --- | --- |
@@ -255,15 +292,16 @@ CI.
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout builds of both blocks |
 | `make test` | Unit testbenches, the top-level tests against the reference model, the trace runs of `make targets`, and the engine's tests (`dv/replay/run.sh`) |
 | `make elab` | Yosys reads both blocks and checks for latches, loops and bad drivers |
-| `make formal` | SymbiYosys proofs of the required properties at `HlvCfgFormal` |
-| `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL |
+| `make formal` | SymbiYosys proofs of the required properties of both blocks, at `HlvCfgFormal` and `HlvReplayCfgFormal` |
+| `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL, and of the engine alone from its own tests |
 | `make mutants` | Applies the 60 deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, to copies of the RTL and runs their tests |
 | `make synth` | ASAP7 synthesis of the full-size predictor at 400 MHz and its timing; `make synth SYNTH_TOP=hlv_replay_top` synthesizes the engine |
 | `make model` | The Murphi models of the engine with rumur (Debian package `rumur`), outside CI |
-| `make pnr` | Layout of each unit at `HlvCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
-| `make gls` | The directed test on the RTL, then the X check and the directed test on the synthesized netlist of `hlv_top_layout` in Icarus Verilog |
+| `make pnr` | Layout of each unit of both blocks at `HlvCfgLayout` and `HlvReplayCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
+| `make gls` | For each block, the tests on the RTL, then the X check and the directed test on its synthesized netlist at the layout configuration in Icarus Verilog (`GLS_BLOCKS=hlv_replay_top` runs the engine alone) |
 | `make targets` | Trace-driven runs that measure the performance targets |
 | `make workloads` | Rebuilds the load traces from the RISC-V programs |
+| `make benefit` | Replayed against refetched instructions per value mispredict on the RISC-V programs, outside CI |
 
 To run some of the top-level tests only, pass a regular expression to the
 test script, for example `dv/run_tests.sh walk_`. Seeds are fixed in
@@ -294,10 +332,10 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Committed loads dropped from training, both modes, paced commits, six trace pairs | below 1% | 0.00% on all | `make targets` |
 | Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated and paced | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, shared with caps of 2 | within 5 points | 0.00 and 0.00 on all traces | `make targets` |
-| Top-level tests checked against the reference model | every response | every response of all 72 runs | `make test` |
+| Top-level tests checked against the reference model | every response | every response of all 73 runs | `make test` |
 | Line and branch coverage of the RTL, both blocks | 90% and 90% | 99.7% and 98.6% | `make coverage` |
-| Cover points of the test plan hit | all | 123 of 123 | `make coverage` |
-| Formal tasks (11 proofs and 8 cover tasks) | all pass | 19 of 19 | `make formal` |
+| Cover points of the test plan hit, both blocks | all | 182 of 182 | `make coverage` |
+| Formal tasks of both blocks (17 proofs and 10 cover tasks) | all pass | 27 of 27 | `make formal` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
 | Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 10 | 10 of 10 (see Layout) | `make pnr` |
@@ -363,16 +401,16 @@ has no flops and no reset input).
 | `hlv_lookup` | 34,276 | 3,402 | +94.9 | +29.5 | 0 | passes |
 | `hlv_table` (80 macros) | 26,366 | 22,305 | +297.4 | +38.2 | 0 | passes |
 
-`hlv_lookup` was laid out from this release's RTL. The other units were
-laid out from earlier commits whose files for those units differ from this
-release only by comments and added types in `hlv_pkg` and `hlv_train_pkg`,
-and by the names of simulation assertions in `hlv_vpq` and
-`hlv_validate`.
-`hlv_table` was run in steps with the settings of this release's
-`syn/config.mk`: its placement came from a run with the same placement
-settings, and detailed routing was resumed from the global-route result.
-Every unit was checked by `syn/pnr_check.sh` against this release's
-`syn/constraint.sdc`. The units use 40% core utilization, except
+The predictor's units were laid out for release 1.0. `hlv_lookup` was laid
+out from the RTL of release 1.0, and the other units from earlier commits
+whose files for those units differ from it only by comments and added types
+in `hlv_pkg` and `hlv_train_pkg`, and by the names of simulation assertions
+in `hlv_vpq` and `hlv_validate`. Release 1.1 changes the squash compare of
+`hlv_pkg` (see Known issues). `hlv_table` was run in steps with the settings
+of release 1.0's `syn/config.mk`: its placement came from a run with the
+same placement settings, and detailed routing was resumed from the
+global-route result. Every unit was checked by `syn/pnr_check.sh` against
+release 1.0's `syn/constraint.sdc`. The units use 40% core utilization, except
 `hlv_train_lane` and `hlv_lookup` (30%), `hlv_table` (35%) and
 `hlv_train_walk` (15%), whose thousands of ports need the perimeter.
 
@@ -385,6 +423,24 @@ that the inputs need, 10,853 buffers, more than the flow's own repair may
 insert. Detailed routing of `hlv_table` took 50 minutes and 20 GB, and
 of `hlv_lookup` 33 minutes and 11 GB, so `make pnr` needs a machine with
 more than 20 GB of memory.
+
+The engine has 56,581 cells at `HlvReplayCfgLayout` (the synthesis step of
+`make gls`), so `make pnr` lays out its units one at a time too, from the
+same flow configuration and SDC. Three units pass. The detailed routing of
+`hlv_replay_window` and `hlv_replay_rename` did not finish (see Known
+issues), and their figures below come from global routing.
+
+| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, BC (ps) | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `hlv_replay_token` | 3,155 | 385 | +242.4 | +28.5 | 0 | passes |
+| `hlv_replay_select` | 3,018 | 328 | +115.7 | +23.5 | 0 | passes |
+| `hlv_replay_ctx` | 8,143 | 1,069 | +160.1 | +34.6 | 0 | passes |
+| `hlv_replay_window` | 19,286 | 2,459 | +36.5 after global routing | +22.1 after placement | 11,002 after the first router iteration | not finished |
+| `hlv_replay_rename` | 23,716 | 2,716 | +69.6 after global routing | +48.3 after placement | 22,894 after the first router iteration, 12,577 within the second | not finished |
+
+`hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
+between pins, because on one track the pin placer put `clk_i` and `rst_ni`
+side by side and the router kept one spacing violation between them.
 
 Paths between units are timed by `make synth` at full size, where the
 whole block is one netlist. The little logic of `hlv_top` and `hlv_train`
@@ -418,26 +474,36 @@ delays that a zero-delay simulation does not have.
 - Six lines and six branches of `make coverage` count as missed although the
   tests take them. They are early `return` statements inside an `if`, whose
   counter Verilator 5.052 places after the `return`.
-- `make synth SYNTH_TOP=hlv_replay_top` did not finish. The flow maps the
-  engine's register table (`hlv_replay_rename`, whose logic is mostly the
-  twelve dispatch reads of 512 vectors) through ABC as one module. Run twice
-  on the RTL before its register and entry decoders were predecoded, ABC had
-  not finished that module after 75 minutes with the flow's speed script,
-  nor after 25 minutes with its area script (`ABC_AREA=1`), and both runs
-  were stopped. The engine's slack and cells at 400 MHz are therefore not
-  known. Splitting the register table and the window into banks that are
-  synthesized once each is the planned fix.
-- The engine has no SymbiYosys proofs, no line, branch and cover-point
-  closure of its own, no layout and no gate-level simulation yet. Its lines
-  count in `make coverage` with the rest of the RTL.
+- `make pnr` misses on two engine units. The detailed router of
+  `hlv_replay_window` and `hlv_replay_rename` needs 8 to 10 GB per unit, and
+  beside other jobs on a 23 GB machine the kernel stopped it three times. A
+  last run of rename was stopped in its second router iteration because it
+  could not finish in the time available. The best figures are +36.5 and
+  +69.6 ps of setup slack after global routing, and 11,002 and 22,894 router
+  violations after the first iteration, down to 12,577 within the second
+  for rename. Run each alone on a machine with 10 GB free (for example
+  `make pnr PNR_UNITS= PNR_REPLAY_UNITS=hlv_replay_window`).
+- The predictor's figures of `make synth`, `make pnr` and `make gls` were
+  measured on the RTL of release 1.0. Release 1.1 changed only the squash
+  compare of `hlv_pkg` (an equality term beside the age compare, used in
+  `hlv_lookup`, `hlv_vpq` and `hlv_validate`), and these targets were not
+  run again for it.
+- The engine's proofs run at `HlvReplayCfgFormal` only. Two of them are
+  bounded: the barrier task to depth 11, and the register-table task to
+  depth 5, at which no dispatch reads a stale register, so its second rule
+  is not exercised. The presentation bound of 12 cycles is proved at that
+  configuration only, and the replay tests check the weaker oldest-entry
+  form at `HlvReplayCfgDefault`.
+- The engine's gate-level test drives no flush, no load without a token and
+  no APB write, so those paths of the netlist are checked for unknown
+  values only while idle.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
-- `make ci` takes longer than the half hour it aims at, mostly because the
-  60 mutant copies each build a testbench of their own (a full run of an
-  earlier commit of this work was still in its mutants after 45 minutes on
-  an 8-core machine).
-- Engine mutants M56 and M67 survive and are waived: they drop the lower
-  part of the barrier's group from the select's ranges, which only the
-  state in which the youngest pending entries wrap into the barrier's group
-  below the barrier index reaches, and no replay test builds that state
-  yet.
+- `make benefit` is a timing model, not a core. Replay counts are upper
+  bounds, recovery takes no time, branches are perfect and the repair of
+  rule C6 is not charged. Its bench also shows that the predictor's model
+  drops committed loads from training when one thread commits two loads in
+  a cycle (45% of them on `stream`, 19% on `stencil` and 15% on `interp` at
+  a latency of 8 cycles). The trace runs of `make targets` commit at most
+  one load per thread and cycle, so their figure of 0.00% dropped holds only
+  for that pattern.
