@@ -384,11 +384,25 @@ module hlv_train
         unread_issue_q[thread] |-> !lane_value_read_o[thread].valid);
   end
 
+  // Keep the issue history in flops that reset clears. A reset empties the lane, and
+  // $past would still show the issue of a lost update after the release.
+  logic [NumThreads-1:0][2:0] issue_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_history_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        issue_history_q[thread] <= {issue_history_q[thread][1:0], issue[thread]};
+      end
+    end
+  end
+
   // Written three cycles after issue unless dropped on the way
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_finish_assert
     a_issued_update_finished :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $past(issue[thread], 3) |->
+        issue_history_q[thread][2] |->
         lane_written[thread] || $past(lane_cancel[thread]) ||
         $past(lane_stale[thread] || lane_refusal[thread], 2));
   end
