@@ -72,7 +72,7 @@ testbench once. The unit and top-level testbenches are built with coverage
 instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
 far longer than running them. The trace bench is built without coverage. The
 top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
-when the suite ends. Seeds are fixed in the lists, which hold 56 tests in 73
+when the suite ends. Seeds are fixed in the lists, which hold 60 tests in 77
 runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
 reported but not counted.
 
@@ -129,6 +129,14 @@ reported but not counted.
      - Two resets in mid-traffic, each followed by a lookup, a stale
        consumed writeback, a stale commit and an APB access in the first
        ready cycle (F9)
+   * - ``reset_issue_plus1``, ``reset_issue_plus2``,
+       ``reset_issue_plus3``, ``reset_issue_plus4``
+     - A load of thread 0, domain 3 misses, is written back unconsumed and
+       commits in cycle *c* with nothing else queued, so its update issues
+       in *c* + 1 (checked against the model). ``rst_ni`` is then low for
+       one cycle, one to four cycles after the issue, with assertions on.
+       Registers read their reset values during the sweep, every counter
+       reads zero after it, and a lookup of the same PC gets ``tag miss``
    * - ``train_reallocated_by_other_thread``
      - A held update of thread 0 whose line thread 1 has reallocated in
        shared mode is dropped as stale and writes nothing

@@ -307,6 +307,7 @@ module tb_top;
   `include "hlv_tests_reads.svh"
   `include "hlv_tests_nru.svh"
   `include "hlv_tests_visible.svh"
+  `include "hlv_tests_reset.svh"
 
   // Test selection
   initial begin
