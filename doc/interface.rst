@@ -34,10 +34,10 @@ A reset does the following:
   Invalidation commands that were active or pending are dropped, because the
   initialization sweep below removes every line anyway.
 - The table arrays are not reset. In the first 128 cycles in which
-  ``ready_o`` is high, the initialization sweep clears every line and every
-  confidence counter. ``STATUS.INIT_BUSY`` reads 1 during the sweep, and
-  every lookup presented in it gets the reason ``initializing`` and no VPQ
-  entry.
+  ``ready_o`` is high, at every configuration, the initialization sweep
+  clears every line and every confidence counter. ``STATUS.INIT_BUSY`` reads
+  1 during the sweep, and every lookup presented in it gets the reason
+  ``initializing`` and no VPQ entry.
 
 Because the logic behind the writeback port cannot compare values while it
 is in reset, you must treat as mispredicted every load that consumed a
@@ -214,7 +214,9 @@ Hashing
 The set index is ``pc[8:1]``, the bank is ``pc[3:1]``, and the partial tag is
 the XOR of the 10-bit chunks of ``pc >> 9``:
 ``pc[18:9] ^ pc[28:19] ^ pc[38:29] ^ pc[48:39] ^ pc[58:49] ^ pc[63:59]``.
-Bit 0 of the PC is not used.
+At any configuration the set is ``pc[SetBits:1]``, the bank is
+``pc[BankBits:1]`` and the tag is the XOR of the 10-bit chunks of
+``pc >> (SetBits + 1)``. Bit 0 of the PC is not used.
 
 Reasons
 ~~~~~~~
@@ -262,8 +264,10 @@ The VPQ has 64 entries: 16 reserved for each thread and a shared pool of 32,
 of which each thread may hold at most 16 in either sharing mode. A thread can
 therefore hold 32 entries whether or not the other thread runs, and the
 entries are split statically: thread 0 uses indices 0 to 31 and thread 1
-uses indices 32 to 63. The limit of 16 pool entries per thread in shared mode
-keeps a streaming thread from taking the pool from the other thread.
+uses indices 32 to 63. At any configuration thread *T* uses indices
+*T* x ``VpqPerThread`` to (*T* + 1) x ``VpqPerThread`` - 1. The limit of 16
+pool entries per thread in shared mode keeps a streaming thread from taking
+the pool from the other thread.
 
 The lookups of one thread in one cycle are admitted in port order. A request
 gets an entry if its thread has a free entry left after the lower ports of the
@@ -370,6 +374,10 @@ load arrive in one cycle, the stored value is either of them.
 
 For each thread, the mispredicts of cycle *w* are ranked by ROB age, and the
 oldest is reported in cycle *w* + 1 with its ``rob_id`` and ``vpq_idx``.
+A writeback that fails its check can carry the ROB index of another
+mispredict of its thread with the other wrap bit. The age compare orders
+these two ids neither way, and when they are the only mispredicts of the
+thread in cycle *w*, the lower writeback port is reported.
 ``mispredict_o[T].valid`` is high for that one cycle only.
 
 Commit
@@ -550,16 +558,16 @@ is the favourite after reset, and the favourite passes to the other thread
 after each such cycle, also when one of the two is refused. The NRU bits
 that a victim choice reads are those before the touches of its own cycle.
 
-If there is no candidate left (a cap of 0, or every candidate removed), the
-allocation is refused and counted as ``REFUSALS``. Otherwise the victim is
-the lowest invalid candidate, then the lowest candidate whose NRU bit is
-clear, then the lowest candidate. NRU bits are clear after reset. Every
-update that finds its line or allocates one sets that way's NRU bit in the
-cycle after it issues, even if an invalidation later stops its write. If
-the bits of all of the thread's allowed ways (its two ways in partitioned
-mode, all four in shared mode) would then be set, those other than the
-written way are cleared. When both threads touch one set in one cycle,
-thread 0's touch is applied first.
+If there is no candidate left (a cap of 0 in a set where the thread holds
+no line, or every candidate removed), the allocation is refused and counted
+as ``REFUSALS``. Otherwise the victim is the lowest invalid candidate, then
+the lowest candidate whose NRU bit is clear, then the lowest candidate. NRU
+bits are clear after reset. Every update that finds its line or allocates
+one sets that way's NRU bit in the cycle after it issues, even if an
+invalidation later stops its write. If the bits of all of the thread's
+allowed ways (its two ways in partitioned mode, all four in shared mode)
+would then be set, those other than the written way are cleared. When both
+threads touch one set in one cycle, thread 0's touch is applied first.
 
 An allocation over a valid line of the other thread evicts that line. Per-
 thread occupancy counts the valid lines of each owner. It is exact at every
@@ -649,7 +657,10 @@ From cycle *a* + 1 until the walk of that domain has ended, lookups of the domai
 updates are dropped as ``DROP_SUPPRESSED``. This includes updates already
 issued that would write their line in cycle *a* + 2 or later. A line written
 earlier is removed by the walk, so a domain reused after its walk ends finds
-none of its earlier lines.
+none of its earlier lines. A load that commits after the walk ends trains
+its domain as usual, even if it was looked up before the ``INVAL`` write.
+You must therefore write ``INVAL`` only when no load of the domain's earlier
+context is still uncommitted on either thread.
 
 A walk operation needs the read ports of both halves of its bank in both
 threads' copies. It issues in the cycle of its grant and invalidates its
@@ -694,7 +705,8 @@ A read of a write-only register returns 0.
      - 0x00000004
      - [0] ``ENABLE``, [1] ``LAST_VALUE`` (1 last value, 0 last four),
        [2] ``PROFILE`` (1 5-bit, 0 4-bit), [3] ``SHARING`` (1 shared,
-       0 partitioned)
+       0 partitioned). Reads back the value last written.
+       ``STATUS.SHARING_EFFECTIVE`` gives the sharing mode in use.
    * - 0x008
      - ``CAPS``
      - RW
@@ -767,7 +779,10 @@ same counter into the one holding register of the block, and reading ``_HI``
 of any counter returns the holding register, so a read of ``_LO`` followed by
 ``_HI`` is atomic. A lookup is
 counted in the cycle of its response, a commit in its own cycle, and an
-update when it is dropped or written. A read sees the events of cycles up
+update when it is dropped or written. A writeback or commit that fails its
+check counts in its own cycle, an update dropped for a full queue in
+*c* + 1 after its commit in *c*, and an update dropped as stale or refused
+in *i* + 1 after its issue in *i*. A read sees the events of cycles up
 to two cycles before it, because the increments are registered before they
 are added.
 
@@ -1234,9 +1249,11 @@ A verdict presented in cycle *v* is ignored if a flush in *v* squashes its
 load. Otherwise the engine looks for a live token of the thread whose load
 has the verdict's ROB id, and the verdict goes to the match cycle
 *m* = *v* + 1, where it is dropped with no effect and no count if a flush in
-*m* squashes its load. The entry's valid, wrap, predicted and had-token bits
-are those at the start of *v*. A verdict that survives has exactly one
-outcome, the first row of the table that applies:
+*m* squashes its load, except that a mispredict that falls in the last row
+of the table below still gives its refetch report, counted in ``REFETCH``,
+but counts no ``ERR_VERDICT``. The entry's valid, wrap, predicted and
+had-token bits are those at the start of *v*. A verdict that survives has
+exactly one outcome, the first row of the table that applies:
 
 .. list-table:: Outcome of a verdict
    :header-rows: 1
@@ -1518,7 +1535,9 @@ cycle *c* reads as 1 from *c* + 1.
      - Loads dispatched as consuming a prediction that got no token
    * - 10
      - ``ERRORS``
-     - Protocol errors of every kind, in the cycle the error bit is set
+     - Every protocol error, in the cycle that sets its error bit. Two
+       errors of one kind and thread in one cycle add 2 although they set
+       one bit.
 
 Replay rates and latencies
 --------------------------
