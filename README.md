@@ -25,8 +25,9 @@ gives when it flushes from one past the youngest (interface specification,
 ROB age). Both blocks pass `make ci`, `make synth` at 400 MHz with positive
 slack and `make gls`. `make pnr` signs off the ten units of the predictor
 and three of the five units of the engine at their layout configurations;
-the routing of the other two did not finish (see Known issues). No known
-issue is a missing feature, a data corruption or a hang.
+the routing of the other two did not finish (see Known issues). The second
+companion block, a memory-dependence predictor, is not built yet (see Known
+issues), and no known issue is a data corruption or a hang.
 
 ```
  lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
@@ -126,8 +127,8 @@ After reset the block is disabled, in last-four mode with the 5-bit profile
 and partitioned ways (`CTRL` = 0x4), and each thread may hold 2 ways of a set
 in shared mode (`CAPS` = 0x202). Set `CTRL.ENABLE` to start predicting. The
 arrays are not reset. For the first 128 cycles in which `ready_o` is high,
-the block clears the lines and counters, and lookups get the reason
-`initializing`.
+at every configuration, the block clears the lines and counters, and
+lookups get the reason `initializing`.
 
 ## Ports
 
@@ -451,6 +452,9 @@ delays that a zero-delay simulation does not have.
 
 ## Known issues
 
+- The second companion block, a memory-dependence predictor with
+  store-to-load forwarding for a two-thread load-store queue, usable alone,
+  is missing because it is not built yet.
 - The layout is signed off unit by unit only. Paths between units are timed
   at full size by `make synth`, before placement, and the little logic of
   `hlv_top` and `hlv_train` outside the units is in no layout.
