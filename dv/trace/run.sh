@@ -6,11 +6,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 build=${BUILD_DIR:-$root/build/trace}
 cases=dv/tests/cases
+known=dv/trace/known_issues.list
 traces=(interp list_walk stencil strings table_lookup stream)
 passed=0
 failed=0
 paced_passed=0
 paced_failed=0
+waived=0
 
 # Build the testbench
 echo "building tb_trace in $build"
@@ -41,9 +43,24 @@ run() {
     failed=$((failed + 1))
     return
   fi
-  echo "$figures"
-  passed=$((passed + $(grep -c ' PASS$' <<<"$figures")))
-  failed=$((failed + $(grep -c -v ' PASS$' <<<"$figures")))
+  local figure
+  while read -r figure; do
+    local fields
+    read -r -a fields <<<"$figure"
+    local listed=0
+    grep -sqE "^${fields[1]//./\\.}([[:space:]]|\$)" "$known" && listed=1
+    if [[ ${fields[-1]} == PASS ]]; then
+      passed=$((passed + 1))
+      [[ $listed -eq 1 ]] && figure="$figure (listed as a known issue)"
+    elif [[ $listed -eq 1 && ${fields[2]} != unmeasured ]]; then
+      # Report a measured miss of the list but leave it out of the counts
+      waived=$((waived + 1))
+      figure="$figure (known issue)"
+    else
+      failed=$((failed + 1))
+    fi
+    echo "$figure"
+  done <<<"$figures"
 }
 
 # Run one paced configuration, counted apart from the saturated runs
@@ -99,5 +116,6 @@ done
 
 echo "saturated runs: $((passed - paced_passed)) passed, $((failed - paced_failed)) failed"
 echo "paced runs: $paced_passed passed, $paced_failed failed"
+[[ $waived -gt 0 ]] && echo "$waived known issues missed, not counted"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -103,6 +103,8 @@ module tb_trace;
     longint unsigned committed;
     longint unsigned no_vpq;
     longint unsigned retired;
+    longint unsigned paired;
+    longint unsigned double_cycles;
   } tally_t;
 
   typedef enum {
@@ -192,6 +194,7 @@ module tb_trace;
   tally_t tally[NumThreads];
   bit held[NumThreads*VpqPerThread];
   longint unsigned credit[NumThreads];
+  bit last_held_entry[NumThreads];
   longint unsigned serial = 0;
   longint unsigned traffic_start = 0;
   longint unsigned last_progress = 0;
@@ -343,6 +346,7 @@ module tb_trace;
       in_flight[thread] = 0;
       tally[thread] = '{default: 0};
       credit[thread] = 0;
+      last_held_entry[thread] = 1'b0;
       mispredict_next[thread] = '0;
       for (int slot = 0; slot < RobSlots; slot++) rob[thread][slot].live = 1'b0;
     end
@@ -609,8 +613,9 @@ module tb_trace;
   function automatic longint unsigned commit_cost(int unsigned thread, int unsigned index);
     if (pace == PaceRate) return 1000;
 
-    // Count the first load as one instruction, because the program's prologue comes before it
-    if (index == 0) return 1;
+    // Count the first load as one instruction, because the program's prologue comes before it,
+    // and the first load of a repeated trace as two, for the jump back to its start
+    if (index == 0) return (tally[thread].retired == 0) ? 1 : 2;
     return longint'(trace[thread].spacing[index]);
   endfunction
 
@@ -618,13 +623,27 @@ module tb_trace;
     return (pace == PaceRate) ? longint'(commit_permille) : longint'(commit_width);
   endfunction
 
-  // Commit in order, one port per thread, alternating the ports
+  // Commit in program order, the thread served first alternating every cycle
   function automatic void present_commits();
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      int unsigned port = thread ^ int'(cycle % 2);
-      bit port_used = 1'b0;
+    int unsigned first = int'(cycle % 2);
+    int unsigned free_port = 0;
+    for (int turn = 0; turn < NumThreads; turn++) begin
+      int unsigned thread = first ^ turn;
+      int unsigned port;
+      int unsigned last_port;
+      int unsigned commits = 0;
       longint unsigned cost = 0;
-      if (pace != PaceNone) credit[thread] += commit_gain();
+
+      // Give each thread its own port when saturated and share both ports when paced
+      if (pace == PaceNone) begin
+        port = turn;
+        last_port = turn;
+      end else begin
+        port = free_port;
+        last_port = NumCommitPorts - 1;
+        credit[thread] += commit_gain();
+      end
+
       while (in_flight[thread] > 0) begin
         int unsigned slot = int'(head_rob[thread][RobIdBits-2:0]);
         load_t load = rob[thread][slot];
@@ -636,20 +655,33 @@ module tb_trace;
           if (credit[thread] < cost) break;
         end
         if (load.vpq_valid) begin
-          if (port_used || !load.written_back || load.wb_cycle >= cycle) break;
+          if (port > last_port || !load.written_back || load.wb_cycle >= cycle) break;
+
+          // Check that a second load of the cycle fits in the cycle's instructions
+          if (pace == PaceInstructions && commits == 1 && cost >= commit_gain()) begin
+            check_fail($sformatf("thread %0d: load %0d commits with a load %0d instructions back",
+                                 thread, load.index, cost));
+          end
           commit_req[port] = '{
               valid: 1'b1,
               thread: thread[0],
               vpq_idx: load.vpq_idx,
               rob_id: load.rob_id
           };
-          port_used = 1'b1;
+          port++;
+          commits++;
           held[load.vpq_idx] = 1'b0;
           tally[thread].committed++;
           if (load.predicted && load.predicted_value == load.actual_value) tally[thread].correct++;
           if (load.predicted && load.predicted_value != load.actual_value)
             tally[thread].incorrect++;
+
+          // Count the loads that the program lets commit with the load with an entry before them
+          if (pace == PaceInstructions && load.index > 0 && cost < commit_gain() &&
+              last_held_entry[thread])
+            tally[thread].paired++;
         end
+        last_held_entry[thread] = load.vpq_valid;
         rob[thread][slot].live = 1'b0;
         tally[thread].retired++;
         head_rob[thread]++;
@@ -657,12 +689,15 @@ module tb_trace;
         last_progress = cycle;
         if (pace != PaceNone) credit[thread] -= cost;
       end
+      if (commits > 1) tally[thread].double_cycles++;
+      free_port = port;
 
-      // Keep no more credit than the instructions up to the next load
+      // Keep only the credit of the instructions before the next load, so that the cycle in
+      // which a waiting load commits holds no more instructions than the width
       if (pace != PaceNone) begin
         longint unsigned limit = commit_gain();
         if (in_flight[thread] > 0) begin
-          limit = commit_cost(thread, rob[thread][head_rob[thread][RobIdBits-2:0]].index);
+          limit = commit_cost(thread, rob[thread][head_rob[thread][RobIdBits-2:0]].index) - 1;
         end
         if (credit[thread] > limit) credit[thread] = limit;
       end
@@ -810,6 +845,25 @@ module tb_trace;
     if (check_errors != 0) figures_missed++;
   endfunction
 
+  // Report the cycles in which one thread committed two loads
+  function automatic bit report_double_commits();
+    bit shown = 1'b1;
+    $display("  two commits of one thread in %0d cycles",
+             tally[0].double_cycles + tally[1].double_cycles);
+    if (pace != PaceInstructions) return 1'b1;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      $display("  thread %0d: two commits in %0d cycles, %0d loads due with the load before",
+               thread, tally[thread].double_cycles, tally[thread].paired);
+
+      // Leave the run unmeasured when the program gave pairs and none committed together
+      if (tally[thread].paired > 0 && tally[thread].double_cycles == 0) begin
+        $display("  thread %0d never committed two loads in one cycle", thread);
+        shown = 1'b0;
+      end
+    end
+    return shown;
+  endfunction
+
   // Run (a): peak rates with squashed loads filling the third lookup port
   task automatic run_throughput();
     int unsigned indices[5] = '{
@@ -914,6 +968,7 @@ module tb_trace;
     longint unsigned values[NumThreads][NumCounters];
     longint unsigned dropped = 0;
     longint unsigned committed = 0;
+    bit shown;
     kind = KindNatural;
     reset_and_program();
     issuing = '{1'b1, active_threads > 1};
@@ -943,8 +998,10 @@ module tb_trace;
                100.0 * ratio(values[thread][CntCorrect],
                              values[thread][CntCorrect] + values[thread][CntIncorrect]));
     end
+    shown = report_double_commits();
     $display("  dropped %0d of %0d committed loads", dropped, committed);
-    figure({label, ".drop_percent"}, 100.0 * ratio(dropped, committed), "<", 1.0, committed > 0);
+    figure({label, ".drop_percent"}, 100.0 * ratio(dropped, committed), "<", 1.0,
+           committed > 0 && shown);
     checks_figure();
   endtask
 
@@ -956,6 +1013,7 @@ module tb_trace;
     real coverage[2];
     real accuracy[2];
     bit measured;
+    bit shown;
     int unsigned differing = 0;
     real limit = shared_mode ? 5.0 : 1.0;
     kind = KindNatural;
@@ -970,6 +1028,7 @@ module tb_trace;
     read_all_counters(alone);
     print_counters({"counters ", label, " alone"}, alone);
     check_counters(alone);
+    shown = report_double_commits();
     alone_outcomes = thread0_outcomes;
 
     $display("phase 2: thread 0 beside the stream on thread 1");
@@ -982,6 +1041,7 @@ module tb_trace;
     read_all_counters(beside);
     print_counters({"counters ", label, " beside the stream"}, beside);
     check_counters(beside);
+    if (!report_double_commits()) shown = 1'b0;
 
     // Compare thread 0 response by response
     if (alone_outcomes.size() != thread0_outcomes.size()) begin
@@ -1004,7 +1064,7 @@ module tb_trace;
         ratio(alone[0][CntCorrect], alone[0][CntCorrect] + alone[0][CntIncorrect]);
     accuracy[1] = 100.0 *
         ratio(beside[0][CntCorrect], beside[0][CntCorrect] + beside[0][CntIncorrect]);
-    measured = alone[0][CntCorrect] + alone[0][CntIncorrect] > 0 &&
+    measured = shown && alone[0][CntCorrect] + alone[0][CntIncorrect] > 0 &&
         beside[0][CntCorrect] + beside[0][CntIncorrect] > 0;
     $display("isolation %s", label);
     $display("  %-22s %10s %10s", "thread 0", "alone", "beside");
@@ -1014,7 +1074,7 @@ module tb_trace;
     $display("  %-22s %10d", "differing responses", differing);
     figure({label, ".coverage_delta_points"},
            (coverage[1] > coverage[0]) ? coverage[1] - coverage[0] : coverage[0] - coverage[1],
-           "<=", limit, alone[0][CntLookups] > 0);
+           "<=", limit, shown && alone[0][CntLookups] > 0);
     figure({label, ".accuracy_delta_points"},
            (accuracy[1] > accuracy[0]) ? accuracy[1] - accuracy[0] : accuracy[0] - accuracy[1],
            "<=", limit, measured);
@@ -1058,8 +1118,8 @@ module tb_trace;
     if (!$value$plusargs("label=%s", label)) label = run_name;
     $display("run %s: %s, thread 0 %s, thread 1 %s", label, mode, trace[0].name, trace[1].name);
     if (pace == PaceInstructions) begin
-      $display("run %s: loads commit after their instructions, %0d per thread and cycle", label,
-               commit_width);
+      $display("run %s: %0d instructions per thread and cycle, loads on shared commit ports",
+               label, commit_width);
     end
     if (pace == PaceRate) begin
       $display("run %s: each thread commits %0d loads per 1000 cycles at most", label,
