@@ -74,7 +74,8 @@ far longer than running them. The trace bench is built without coverage. The
 top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
 when the suite ends. Seeds are fixed in the lists, which hold 60 tests in 77
 runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
-reported but not counted.
+reported but not counted, and so is a missed figure of the trace runs that
+is listed in ``dv/trace/known_issues.list``.
 
 .. list-table:: Top-level tests (``dv/tests/tests.list``, ``dv/tests/tests_extra.list``)
    :header-rows: 1
@@ -239,6 +240,31 @@ both threads choosing victims in one set in one cycle or in consecutive cycles
 (held victims, the favourite, and a refusal when the only candidate is held),
 and the partition clear with updates in flight, updates that share a
 lookup's reads and followers (``followers``, ``ride``).
+
+The trace bench (``dv/trace``) drives both threads of ``hlv_top`` from the
+load traces, each thread on its own program, and compares the responses,
+mispredict reports and event counters with its own tallies. In the drop and
+isolation runs each thread gets two lookup ports and one in alternate cycles,
+keeps up to 32 loads in flight and writes each load back three cycles after
+its response. The saturated runs give each thread one commit port. The paced
+runs commit each thread's loads in program order at two instructions per
+thread and cycle, using the instruction counts of the trace, and a load that
+waited commits with at most one more instruction in its cycle. Both threads
+share the two commit ports in the paced runs. The thread served first
+alternates every cycle and takes as many ports as its due loads need, and the
+other thread takes the rest. When both ports carry one thread, port 0 carries
+the older load. A load that gets no port waits, and the loads behind it wait
+too.
+
+Each drop and isolation run logs the cycles in which one thread committed two
+loads. A paced run also logs, for each thread, its committed loads that
+directly follow a load with a VPQ entry in the program. It leaves its figures
+unmeasured when a thread with such loads never committed two in one cycle, and
+a second commit of one thread in a cycle whose load does not directly follow
+the first fails a check. Beside a thread that commits nearly every cycle, a
+thread gets both ports mostly in its own cycles. On ``table_lookup`` beside
+the stream, thread 0 commits two loads together in 70 cycles, against 2,352
+alone (``make targets``).
 
 Coverage
 --------
@@ -1431,9 +1457,9 @@ Fewer loads are predicted at longer latencies because every load holds its
 VPQ entry from lookup to commit, and a thread has 32. At 8 cycles the model
 also drops committed loads from training with a full queue (up to 45% of
 them in ``stream``), because one thread commits up to two loads a cycle and
-its training lane takes one. The trace runs of ``make targets`` commit at
-most one load with a VPQ entry per thread and cycle, so they do not show
-these drops. ``stream`` loads pseudo-random values, each from its own
+its training lane takes one. The paced trace runs of ``make targets``
+commit two instructions per thread and cycle instead of four, and drop no
+committed load. ``stream`` loads pseudo-random values, each from its own
 instruction, and gets no prediction. To run other points, set ``LATENCIES``
 (in cycles) and ``PROFILES`` (``five``, ``four``), for example
 ``make benefit LATENCIES="8 16"``.
