@@ -16,7 +16,8 @@ Clock, reset and ready
 ----------------------
 
 The block has one clock, ``clk_i``, and one active-low asynchronous reset,
-``rst_ni``. You must release ``rst_ni`` synchronously to ``clk_i``.
+``rst_ni``. You must release ``rst_ni`` synchronously to ``clk_i``, and a
+reset must hold ``rst_ni`` low at one rising edge of ``clk_i`` at least.
 
 ``ready_o`` is low while ``rst_ni`` is low and rises at the first rising edge of
 ``clk_i`` at which ``rst_ni`` is high. A transfer on a core port (lookup,
@@ -931,8 +932,8 @@ Replay clock, reset and ready
 -----------------------------
 
 The engine has one clock, ``clk_i``, and one active-low asynchronous reset,
-``rst_ni``, released synchronously. ``ready_o`` is low while ``rst_ni`` is low
-and rises at the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+``rst_ni``, released synchronously and held low at one rising edge of
+``clk_i`` at least. ``ready_o`` is low while ``rst_ni`` is low and rises at the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
 While ``ready_o`` is low, every input transfer is ignored, every output is
 zero (no request, barrier, refetch report or credit) and an APB transfer
 waits because ``pready_o`` follows ``ready_o``.
