@@ -11,7 +11,7 @@ FLOW_HOME ?= /opt/orfs/flow
 
 CHECKS := lint test elab formal mutants coverage
 
-.PHONY: ci $(CHECKS) synth pnr gls workloads targets model benefit clean
+.PHONY: ci $(CHECKS) synth budget pnr gls workloads targets model benefit clean
 
 # Run the checks side by side with make -k -j -O ci, as .ci/run does
 ci: $(CHECKS)
@@ -64,14 +64,41 @@ elab:
 	@grep -A3 "Number of cells" $(BUILD)/elab/yosys_replay.log | head -4
 	@echo "elab: passed"
 
-# Synthesize one top at full size: make synth, or make synth SYNTH_TOP=hlv_replay_top
-SYNTH_TOP ?= hlv_top
+# Synthesize both tops at full size and fail on a negative slack
+# make synth SYNTH_TOPS=hlv_replay_top synthesizes the engine alone.
+SYNTH_TOPS ?= hlv_top hlv_replay_top
 synth:
-	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
-	cd $(BUILD)/synth/$(SYNTH_TOP) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(SYNTH_TOP) synth
-	cd $(BUILD)/synth/$(SYNTH_TOP) && DESIGN_NAME=$(SYNTH_TOP) HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -exit $(ROOT)/syn/synth_timing.tcl | tee timing.rpt
+	@set -o pipefail; for top in $(SYNTH_TOPS); do \
+	  echo "synth: $$top"; \
+	  mkdir -p $(BUILD)/synth/$$top && cd $(BUILD)/synth/$$top && \
+	  TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	    DESIGN_NAME=$$top synth && \
+	  DESIGN_NAME=$$top HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	    openroad -no_init -exit $(ROOT)/syn/synth_timing.tcl | tee timing.rpt || exit 1; \
+	  cd $(ROOT); \
+	done
+
+# Derive the unit boundary times from each block synthesized at its layout
+# configuration, into syn/budget_hlv_top.sdc and syn/budget_hlv_replay_top.sdc
+BUDGET_PREDICTOR_UNITS := hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue \
+  hlv_train_walk hlv_train_lane hlv_lookup hlv_table
+BUDGET_REPLAY_UNITS := hlv_replay_token hlv_replay_rename hlv_replay_window hlv_replay_select \
+  hlv_replay_ctx
+budget:
+	@mkdir -p $(BUILD)/budget/hlv_top $(BUILD)/budget/hlv_replay_top
+	cd $(BUILD)/budget/hlv_top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=hlv_top_layout SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	cd $(BUILD)/budget/hlv_replay_top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=hlv_replay_top REPLAY_LAYOUT=1 \
+	  SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	BUDGET_NETLIST=$(BUILD)/budget/hlv_top/results/asap7/hlv_top_layout/base/1_2_yosys.v \
+	  BUDGET_TOP=hlv_top_layout BUDGET_UNITS="$(BUDGET_PREDICTOR_UNITS)" \
+	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	  sta -no_init -exit syn/budget.tcl
+	BUDGET_NETLIST=$(BUILD)/budget/hlv_replay_top/results/asap7/hlv_replay_top/base/1_2_yosys.v \
+	  BUDGET_TOP=hlv_replay_top BUDGET_UNITS="$(BUDGET_REPLAY_UNITS)" \
+	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_replay_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	  sta -no_init -exit syn/budget.tcl
 
 # Lay out each unit at the layout configuration, then check every unit
 # The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. Either

@@ -4,7 +4,7 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= hlv_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-HLV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export HLV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export SDC_FILE = $(HLV_ROOT)/syn/constraint.sdc
 

@@ -68,7 +68,7 @@ check_unit() {
   if [ -z "$WC_LIB_FILES" ] || [ -z "$BC_LIB_FILES" ]; then
     fail "no Liberty files from the flow for WC and BC"
   else
-    PNR_RESULTS=$results PNR_SDC=$root/syn/constraint.sdc \
+    HLV_ROOT=$root PNR_RESULTS=$results PNR_SDC=$root/syn/constraint.sdc \
       PNR_PATH_REPORT=$dir/pnr_check_paths.rpt \
       WC_LIB_FILES=$WC_LIB_FILES BC_LIB_FILES=$BC_LIB_FILES \
       openroad -no_init -exit "$root/syn/pnr_check.tcl" >"$check_log" 2>&1

@@ -1,4 +1,4 @@
-# Post-synthesis timing of hlv_top at the slow corner
+# Post-synthesis timing of a full-size top at the slow corner
 
 set design $::env(DESIGN_NAME)
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -18,3 +18,17 @@ puts "synth: instances [llength [get_cells -hierarchical *]]"
 report_checks -path_delay max -group_path_count 5 -fields {fanout}
 report_worst_slack -max
 report_tns
+
+# Fail on a negative slack, or on a design with no timed path
+set worst [sta::worst_slack -max]
+set tns [sta::total_negative_slack -max]
+if {![string is double -strict $worst] || $worst > 1e20} {
+  puts "synth: FAIL no constrained path was timed"
+  exit 1
+}
+puts [format "synth: worst setup slack %.1f ps, TNS %.1f ps" $worst $tns]
+if {$worst < 0} {
+  puts "synth: FAIL negative setup slack"
+  exit 1
+}
+puts "synth: PASS"
