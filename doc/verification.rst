@@ -49,6 +49,13 @@ load in one cycle carry different values, the model continues with one world
 per value that may have been stored and drops a world at its first mismatch.
 An error is reported only when no world matches.
 
+The mispredicts of a thread are ranked by ROB age, which orders ids only while
+they lie within 256 of each other. A writeback that fails its check can carry
+any id, so the model reports the lowest port that no other mispredict of the
+cycle is older than. For two ids that tie this is the lower port, as the
+specification states. If every mispredict of the cycle has an older one, the
+model accepts a report of any of them, but always requires a report.
+
 The specification does not name the cycle in which a stale or refused update
 is counted. The model counts both in the cycle after issue, where the
 generation check and the victim choice are made.
@@ -72,7 +79,7 @@ testbench once. The unit and top-level testbenches are built with coverage
 instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
 far longer than running them. The trace bench is built without coverage. The
 top-level tests run four at a time (``TEST_JOBS``). A suite's log is printed
-when the suite ends. Seeds are fixed in the lists, which hold 60 tests in 77
+when the suite ends. Seeds are fixed in the lists, which hold 61 tests in 78
 runs. A failing test that is listed in ``dv/tests/known_issues.list`` is
 reported but not counted, and so is a missed figure of the trace runs that
 is listed in ``dv/trace/known_issues.list``.
@@ -106,6 +113,17 @@ is listed in ``dv/trace/known_issues.list``.
        frees only the youngest entry, which its refetch gets back. A flush
        from 0x100 squashes nothing, so 0x000 and every other load commit
        with no protocol error and train
+   * - ``mispredict_wrap_tie``
+     - Thread 0 looks up three predicted loads (ROB ids 0x003, 0x005 and
+       0x007) in one cycle and then writes back three consumed wrong values
+       in one cycle. A writeback with ROB id 0x105 names the entry of 0x005,
+       so it fails its check, and the age compare orders it neither way with
+       0x005. The report of the next cycle must name the lowest port that no
+       other mispredict of the cycle is older than: 0x105 for 0x005, 0x105
+       and 0x003 on ports 0 to 2 (case A), and 0x005 for 0x105, 0x005 and
+       0x007 (case B). Three ordered ids and the tie of 0x105 and 0x005 alone
+       come first. The block gives no report in cases A and B, so the test is
+       a known issue
    * - ``regs_reset_access``
      - Reset values, access types, byte strobes and every PSLVERR case,
        through the offsets of ``sw/hlv_regs.h``

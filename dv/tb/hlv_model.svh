@@ -90,6 +90,8 @@ class hlv_model;
   tb_lookup_t inflight[$];
   bit mp_valid[NumThreads];
   hlv_mispredict_t mp_expected[NumThreads];
+  bit mp_any[NumThreads];
+  hlv_mispredict_t mp_candidates[NumThreads][$];
 
   // Event counters
   longint totals[NumThreads][NumCounters];
@@ -223,6 +225,8 @@ class hlv_model;
       next_seq[t] = 1;
       used[t] = 0;
       mp_valid[t] = 0;
+      mp_any[t] = 0;
+      mp_candidates[t].delete();
       updates_pushed[t] = 0;
       for (int i = 0; i < NumCounters; i++) totals[t][i] = 0;
     end
@@ -1181,18 +1185,50 @@ class hlv_model;
     inval_now = 0;
   endfunction
 
+  // Oldest mispredict of a thread, from its candidates in port order. A failing writeback can
+  // carry an id that the age compare does not order with the others, so the oldest is taken as
+  // the lowest port that no candidate is older than. If every candidate has an older one, there
+  // is no oldest, and a report of any candidate is accepted.
+  function void rank_mispredicts(int t, hlv_mispredict_t candidates[$]);
+    bit found;
+    found = 0;
+    mp_expected[t] = '0;
+    foreach (candidates[i]) begin
+      bit beaten;
+      beaten = 0;
+      foreach (candidates[j]) if (rob_older(candidates[j].rob_id, candidates[i].rob_id)) beaten = 1;
+      if (!beaten && !found) begin
+        mp_expected[t] = candidates[i];
+        found = 1;
+      end
+    end
+    mp_valid[t] = candidates.size() > 0;
+    mp_any[t] = mp_valid[t] && !found;
+    mp_candidates[t] = candidates;
+  endfunction
+
+  // Report due in this cycle
+  function bit mispredict_allowed(int t, hlv_mispredict_t report);
+    if (report.valid != mp_valid[t]) return 0;
+    if (!mp_valid[t]) return 1;
+    if (!mp_any[t]) return report.rob_id == mp_expected[t].rob_id && report.vpq_idx == mp_expected[t].vpq_idx;
+    foreach (mp_candidates[t][i])
+      if (report.rob_id == mp_candidates[t][i].rob_id && report.vpq_idx == mp_candidates[t][i].vpq_idx)
+        return 1;
+    return 0;
+  endfunction
+
   // Writebacks of one cycle
   function void process_writebacks(tb_inputs_t in, bit flush_valid[NumThreads],
                                    bit [RobIdBits-1:0] flush_id[NumThreads]);
-    bit have[NumThreads];
-    hlv_mispredict_t best[NumThreads];
+    hlv_mispredict_t candidates[NumThreads][$];
     tb_fork_t stored[$];
-    for (int t = 0; t < NumThreads; t++) have[t] = 0;
     for (int p = 0; p < NumWbPorts; p++) begin
       hlv_wb_req_t wb;
       int t;
       bit pass;
       bit mispredict;
+      hlv_mispredict_t report;
       wb = in.wb[p];
       if (!wb.valid) continue;
       t = wb.thread;
@@ -1216,18 +1252,13 @@ class hlv_model;
       end
       if (mispredict) begin
         stat_mispredicts++;
-        if (!have[t] || rob_older(wb.rob_id, best[t].rob_id)) begin
-          have[t] = 1;
-          best[t].valid = 1;
-          best[t].rob_id = wb.rob_id;
-          best[t].vpq_idx = wb.vpq_idx;
-        end
+        report.valid = 1;
+        report.rob_id = wb.rob_id;
+        report.vpq_idx = wb.vpq_idx;
+        candidates[t].push_back(report);
       end
     end
-    for (int t = 0; t < NumThreads; t++) begin
-      mp_valid[t] = have[t];
-      mp_expected[t] = have[t] ? best[t] : '0;
-    end
+    for (int t = 0; t < NumThreads; t++) rank_mispredicts(t, candidates[t]);
 
     // Either value of two writebacks of one load in one cycle may be stored
     foreach (stored[k]) begin
@@ -1532,13 +1563,12 @@ class hlv_model;
     // Responses and reports due in this cycle
     for (int p = 0; p < NumLookupPorts; p++) check_response(p, out.rsp[p]);
     for (int t = 0; t < NumThreads; t++) begin
-      check(out.mispredict[t].valid == mp_valid[t] &&
-            (!mp_valid[t] || (out.mispredict[t].rob_id == mp_expected[t].rob_id &&
-                              out.mispredict[t].vpq_idx == mp_expected[t].vpq_idx)),
-            $sformatf("thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d rob_id 0x%0h idx %0d",
+      check(mispredict_allowed(t, out.mispredict[t]),
+            $sformatf("thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d %s",
                       t, out.mispredict[t].valid, out.mispredict[t].rob_id,
-                      out.mispredict[t].vpq_idx, mp_valid[t], mp_expected[t].rob_id,
-                      mp_expected[t].vpq_idx));
+                      out.mispredict[t].vpq_idx, mp_valid[t], mp_any[t] ?
+                      $sformatf("with any of %0d candidates", mp_candidates[t].size()) :
+                      $sformatf("rob_id 0x%0h idx %0d", mp_expected[t].rob_id, mp_expected[t].vpq_idx)));
     end
 
     // Transfers of this cycle

@@ -308,6 +308,7 @@ module tb_top;
   `include "hlv_tests_nru.svh"
   `include "hlv_tests_visible.svh"
   `include "hlv_tests_reset.svh"
+  `include "hlv_tests_wb_tie.svh"
 
   // Test selection
   initial begin

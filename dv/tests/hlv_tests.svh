@@ -773,6 +773,7 @@ task automatic run_test(string name);
       if (!found) run_nru_test(name, found);
       if (!found) run_visible_test(name, found);
       if (!found) run_reset_test(name, found);
+      if (!found) run_wb_tie_test(name, found);
       if (found) return;
       test_check(0, $sformatf("unknown test %s", name));
       finish_test();

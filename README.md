@@ -27,7 +27,8 @@ slack and `make gls`. `make pnr` signs off the ten units of the predictor
 and three of the five units of the engine at their layout configurations;
 the routing of the other two did not finish (see Known issues). The second
 companion block, a memory-dependence predictor, is not built yet (see Known
-issues), and no known issue is a data corruption or a hang.
+issues), and no known issue is a data corruption or a hang while the core
+keeps to the protocol of the interface specification.
 
 ```
  lookups x3 responses x3  commits x2  flushes x2   writebacks x3 mispredicts x2
@@ -514,6 +515,14 @@ delays that a zero-delay simulation does not have.
   values only while idle.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
+- `hlv_validate` gives no mispredict report for a thread when three of its
+  writebacks in one cycle are mispredicts and one of them fails its check
+  with the index of another and the other wrap bit, for example ROB ids
+  0x005, 0x105 and 0x003 on ports 0 to 2. The real mispredicts of that cycle
+  then go unreported. Only a writeback whose ROB id is not in flight can
+  cause it, because the ids in flight of a thread lie within 256 of each
+  other. The test `mispredict_wrap_tie` fails on it and is listed in
+  `dv/tests/known_issues.list`.
 - `make benefit` is a timing model, not a core. Replay counts are upper
   bounds, recovery takes no time, branches are perfect and the repair of
   rule C6 is not charged. Its bench also shows that the predictor's model
