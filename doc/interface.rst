@@ -377,8 +377,10 @@ For each thread, the mispredicts of cycle *w* are ranked by ROB age, and the
 oldest is reported in cycle *w* + 1 with its ``rob_id`` and ``vpq_idx``.
 A writeback that fails its check can carry the ROB index of another
 mispredict of its thread with the other wrap bit. The age compare orders
-these two ids neither way, and when they are the only mispredicts of the
-thread in cycle *w*, the lower writeback port is reported.
+these two ids neither way, so the reported load is the mispredict that no
+other mispredict of the thread in cycle *w* is older than, on the lowest
+writeback port if several qualify. With only these two, that is the lower
+port.
 ``mispredict_o[T].valid`` is high for that one cycle only.
 
 Commit
