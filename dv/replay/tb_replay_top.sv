@@ -556,9 +556,13 @@ module tb_replay_top;
     core_on = 0;
     finished = 0;
     cycle = 0;
+    // Enter reset with a falling edge ahead of the first clock edge. rst_ni starts
+    // from a random bit, and the asynchronous resets act only on its edge.
     begin
       hlv_replay_tb_in_t in;
       in = idle_in();
+      apply(in);
+      #1ps;
       in.rst_n = 0;
       apply(in);
     end

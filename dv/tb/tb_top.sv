@@ -325,7 +325,7 @@ module tb_top;
     cycle = 0;
     reset_cycles_left = 4;
     since_release = 0;
-    rst_ni = 0;
+    rst_ni = 1;
     lookup_req = '0;
     wb_req = '0;
     commit_req = '0;
@@ -338,6 +338,11 @@ module tb_top;
     pstrb = '0;
     pprot = '0;
     $display("test %s seed %0d, budget %0d cycles", test_name, seed, budget);
+
+    // Enter reset with a falling edge ahead of the first clock edge. rst_ni starts
+    // from a random bit, and the asynchronous resets act only on its edge.
+    #1ps rst_ni = 0;
+
     fork
       cycle_loop();
     join_none
