@@ -9,8 +9,13 @@ the tests are written from the interface specification only. Two units, the
 VPQ with validation and the training pipeline, also have testbenches of their
 own. A trace-driven bench replays the load streams of RISC-V programs and
 measures the performance targets. Every module carries concurrent
-assertions, and every simulation of ``make test`` runs with them on. The RAM
-models start from random contents.
+assertions, and every simulation of ``make test`` runs with them on. Every
+simulation also starts from a random initial state, in which the flops and RAM
+models without a reset hold random bits drawn from a seed
+(``+verilator+seed+N +verilator+rand+reset+2``). A listed test uses its own
+seed as N, and the unit testbenches and trace runs use N = 1. The command
+with its seed is the first line of the log of every top-level, engine and
+trace run, and the unit testbench scripts print it before their run.
 
 Reference model
 ---------------

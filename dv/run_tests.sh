@@ -63,14 +63,16 @@ fi
 
 # Run one test and leave its verdict in test.seed.result. With STOP_AT_FAILURE
 # set, a failure stops xargs from starting more tests, and the tests that did
-# not run count as failed.
+# not run count as failed. Every flop and memory without a reset starts from
+# random bits drawn from the test's seed, and the log opens with the command.
 run_one() {
   local test=$1 seed=$2 cycles=${3:-}
   local log=$build/$test.$seed.log result=$build/$test.$seed.result
-  local args=(+test="$test" +seed="$seed" +verilator+seed+"$seed")
+  local args=(+test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2)
   [ -n "$cycles" ] && args+=(+cycles="$cycles")
   [ -n "$coverage" ] && args+=(+verilator+coverage+file+"$coverage/$test.$seed.dat")
-  "$build/obj/tb_top" "${args[@]}" >"$log" 2>&1
+  echo "command: tb_top ${args[*]}" >"$log"
+  "$build/obj/tb_top" "${args[@]}" >>"$log" 2>&1
   if grep -q "^RESULT PASS $test $seed\$" "$log"; then
     echo "PASS $test $seed" >"$result"
   elif grep -sqE "^$test[[:space:]]+$seed([[:space:]]|\$)" "$known"; then

@@ -5,6 +5,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 build=${BUILD_DIR:-$root/build/trace}
+# Seed of the random start of every flop and memory without a reset
+init_seed=1
 cases=dv/tests/cases
 known=dv/trace/known_issues.list
 traces=(interp list_walk stencil strings table_lookup stream)
@@ -17,7 +19,7 @@ waived=0
 # Build the testbench
 echo "building tb_trace in $build"
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps -Irtl \
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 -Wno-fatal --timescale 1ns/1ps -Irtl \
   --top-module tb_trace -Mdir "$build/obj" -f rtl/hlv.f \
   -CFLAGS "-I$root/sw" dv/trace/tb_trace_regs_pkg.sv dv/trace/tb_trace.sv dv/trace/tb_trace_regs.c \
   >"$build/build.log" 2>&1; then
@@ -27,15 +29,19 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps -I
   exit 1
 fi
 
+echo "every run starts its unreset state from seed $init_seed (+verilator+seed+$init_seed +verilator+rand+reset+2)"
+
 # Run one configuration and count its figures
 run() {
   local name=$1
   shift
   local log=$build/$name.log
+  local args=(+label="$name" "$@" +verilator+seed+$init_seed +verilator+rand+reset+2)
   echo "running $name"
-  "$build/obj/Vtb_trace" +label="$name" "$@" >"$log" 2>&1
+  echo "command: Vtb_trace ${args[*]}" >"$log"
+  "$build/obj/Vtb_trace" "${args[@]}" >>"$log" 2>&1
   local status=$?
-  grep -v -E '^  [A-Z_]+ +[0-9]+ +[0-9]+$|^FIGURE ' "$log" | sed 's/^/  /'
+  grep -v -E '^  [A-Z_]+ +[0-9]+ +[0-9]+$|^FIGURE |^command: ' "$log" | sed 's/^/  /'
   local figures
   figures=$(grep '^FIGURE ' "$log")
   if [[ $status -ne 0 || -z $figures ]]; then

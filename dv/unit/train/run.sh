@@ -43,10 +43,11 @@ if [[ -n ${BUILD_ONLY:-} ]]; then
   exit 0
 fi
 
-# Run
-echo "train unit: running"
+# Run with every flop without a reset started from random bits of a fixed seed
+run_args=(+verilator+seed+1 +verilator+rand+reset+2 "${run_args[@]}" "$@")
+echo "train unit: running Vhlv_train_tb ${run_args[*]}"
 set +e
-"$build/Vhlv_train_tb" +verilator+seed+1 +verilator+rand+reset+2 "${run_args[@]}" "$@" | tee "$build/run.log"
+"$build/Vhlv_train_tb" "${run_args[@]}" | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 set -e
 

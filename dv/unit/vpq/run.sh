@@ -26,7 +26,7 @@ if [ -n "${OBJCACHE:-}" ]; then
 fi
 
 echo "building tb_hlv_vpq${coverage:+ with coverage}"
-verilator --binary --timing --assert -j 2 -CFLAGS -O0 "${grouping[@]}" -Irtl "${instrument[@]}" \
+verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 -CFLAGS -O0 "${grouping[@]}" -Irtl "${instrument[@]}" \
   rtl/hlv_pkg.sv rtl/hlv_vpq.sv rtl/hlv_validate.sv dv/unit/vpq/tb_hlv_vpq.sv \
   --top-module tb_hlv_vpq --Mdir "$build/obj" >"$build/build.log" 2>&1 ||
   { tail -20 "$build/build.log"; echo "build failed"; echo "0 passed, 1 failed"; exit 1; }
@@ -37,5 +37,7 @@ if [ -n "${BUILD_ONLY:-}" ]; then
   exit 0
 fi
 
-echo "running tb_hlv_vpq"
+# Start every flop without a reset from random bits of a fixed seed
+run_args=(+verilator+seed+1 +verilator+rand+reset+2 "${run_args[@]}")
+echo "running Vtb_hlv_vpq ${run_args[*]}"
 "$build/obj/Vtb_hlv_vpq" "${run_args[@]}"
