@@ -69,8 +69,8 @@ foreach unit $units {
   }
 }
 
-# Find the unit holding a leaf pin, or the block port
-proc owner_latency {pin_name edge} {
+# Find the unit instance holding a leaf pin, or none for the block
+proc owner {pin_name} {
   global unit_of
   set best ""
   dict for {path unit} $unit_of {
@@ -79,6 +79,11 @@ proc owner_latency {pin_name edge} {
       set best [list $path $unit]
     }
   }
+  return $best
+}
+
+proc owner_latency {pin_name edge} {
+  set best [owner $pin_name]
   if {$best eq ""} {
     return 0
   }
@@ -96,18 +101,13 @@ proc worst_arrival {pin} {
   return $worst
 }
 
-# Place one boundary bit
-# The path through the bit takes D = period - slack. Its driver and receiver
-# get the slack, and the latency difference of their units, in proportion to
-# the delay on each side, so a feedthrough unit keeps its share too.
-proc boundary_time {hier_pin} {
-  global period
+# Walk the net of a unit port through the hierarchy
+# Returns the leaf driver, the leaf loads and the block ports on the net.
+proc net_ends {hier_pin} {
   set nets [get_nets -quiet -of_objects $hier_pin]
   if {[llength $nets] == 0} {
     return ""
   }
-
-  # Walk the net through the hierarchy to its leaf pins and block ports
   set driver ""
   set loads {}
   set ports {}
@@ -126,6 +126,64 @@ proc boundary_time {hier_pin} {
     }
   }
   $iterator finish
+  return [list $driver $loads $ports]
+}
+
+# Charge every unit boundary crossing with its layout cost
+# A laid-out unit buffers each port and reaches it over a wire from the
+# perimeter, which synthesis does not see. Each crossing from one unit, or
+# the block's port, into another is given a net delay of crossing_delay, so
+# that a path through many units, and a unit that passes a signal straight
+# through, keep room for it.
+set crossing_delay 80
+set crossings 0
+foreach entry $instances {
+  lassign $entry path unit
+  foreach hier_pin [get_pins -quiet $path/*] {
+    if {[get_property $hier_pin direction] ne "input"} {
+      continue
+    }
+    set ends [net_ends $hier_pin]
+    if {$ends eq ""} {
+      continue
+    }
+    lassign $ends driver loads ports
+    if {$driver eq ""} {
+      foreach port $ports {
+        if {[get_property $port direction] eq "input"} {
+          set driver $port
+        }
+      }
+    }
+    if {$driver eq ""} {
+      continue
+    }
+    set driver_owner [lindex [owner [get_full_name $driver]] 0]
+    foreach load $loads {
+      set load_owner [lindex [owner [get_full_name $load]] 0]
+      if {$load_owner eq "$path/" && $driver_owner ne $load_owner} {
+        set_assigned_delay -net -from $driver -to $load $crossing_delay
+        incr crossings
+      }
+    }
+  }
+}
+puts "budget: $crossings unit crossings charged $crossing_delay ps"
+report_worst_slack -max
+report_tns
+
+# Place one boundary bit
+# The path through the bit takes D = period - slack. Its driver and receiver
+# get the slack, and the latency difference of their units, in proportion to
+# the delay on each side, so a feedthrough unit keeps its share too. The bit
+# sits in the middle of its crossing.
+proc boundary_time {hier_pin} {
+  global period crossing_delay
+  set ends [net_ends $hier_pin]
+  if {$ends eq ""} {
+    return ""
+  }
+  lassign $ends driver loads ports
   set driver_latency 0
   set arrival ""
   set slack ""
@@ -169,6 +227,7 @@ proc boundary_time {hier_pin} {
   if {$used <= 0} {
     return ""
   }
+  set arrival [expr {$arrival + $crossing_delay / 2.0}]
   set room [expr {$slack + $receiver_latency - $driver_latency}]
   return [expr {$driver_latency + $arrival + $room * $arrival / $used}]
 }
