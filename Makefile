@@ -94,11 +94,11 @@ budget:
 	BUDGET_NETLIST=$(BUILD)/budget/hlv_top/results/asap7/hlv_top_layout/base/1_2_yosys.v \
 	  BUDGET_TOP=hlv_top_layout BUDGET_UNITS="$(BUDGET_PREDICTOR_UNITS)" \
 	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
-	  sta -no_init -exit syn/budget.tcl
+	  openroad -no_init -exit syn/budget.tcl
 	BUDGET_NETLIST=$(BUILD)/budget/hlv_replay_top/results/asap7/hlv_replay_top/base/1_2_yosys.v \
 	  BUDGET_TOP=hlv_replay_top BUDGET_UNITS="$(BUDGET_REPLAY_UNITS)" \
 	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_replay_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
-	  sta -no_init -exit syn/budget.tcl
+	  openroad -no_init -exit syn/budget.tcl
 
 # Lay out each unit at the layout configuration, then check every unit
 # The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. Either
