@@ -56,11 +56,23 @@ foreach cell [get_cells -hierarchical *] {
     }
   }
 }
-puts "budget: [llength $instances] unit instances in $top"
 set unit_of [dict create]
 foreach entry $instances {
   dict set unit_of [lindex $entry 0]/ [lindex $entry 1]
 }
+
+# Budget the first instance of a unit placed more than once
+# The layout uses the unit's default parameters, which are those of its first
+# instance (thread 0).
+set instances [lsort -dictionary -index 0 $instances]
+set kept {}
+foreach entry $instances {
+  if {[lsearch -index 1 $kept [lindex $entry 1]] < 0} {
+    lappend kept $entry
+  }
+}
+set instances $kept
+puts "budget: [llength $instances] unit instances budgeted in $top"
 
 foreach unit $units {
   if {[lsearch -index 1 $instances $unit] < 0} {
@@ -232,9 +244,7 @@ proc boundary_time {hier_pin} {
   return [expr {$driver_latency + $arrival + $room * $arrival / $used}]
 }
 
-# Collect the tightest time of every port bit over the instances of a unit
-# An output must arrive by the earliest time any instance allows, and an
-# input may arrive as late as the latest time of any instance.
+# Collect the time of every port bit
 set budget [dict create]
 set bits 0
 set placed 0
@@ -242,7 +252,6 @@ foreach entry $instances {
   lassign $entry path unit
   foreach hier_pin [get_pins -quiet $path/*] {
     set name [get_property $hier_pin lib_pin_name]
-    set direction [get_property $hier_pin direction]
     if {$name eq "clk_i" || $name eq "rst_ni"} {
       continue
     }
@@ -252,16 +261,7 @@ foreach entry $instances {
       continue
     }
     incr placed
-    set time [expr {int(round($time))}]
-    if {[dict exists $budget $unit $name]} {
-      set held [dict get $budget $unit $name]
-      if {$direction eq "output"} {
-        set time [expr {min($time, $held)}]
-      } else {
-        set time [expr {max($time, $held)}]
-      }
-    }
-    dict set budget $unit $name $time
+    dict set budget $unit $name [expr {int(round($time))}]
   }
 }
 puts "budget: $placed of $bits port bits placed, the rest keep the default time"
