@@ -13,6 +13,17 @@ set units $::env(BUDGET_UNITS)
 set output $::env(BUDGET_OUTPUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
+# Clock tree and crossing allowances
+# A laid-out unit reaches its flops through a clock tree of about 175 ps and
+# its macros through one of about 350 ps. It buffers each port and reaches it
+# over a wire from the perimeter, which synthesis does not see, so every
+# crossing into a unit is charged 80 ps. A table input also needs a hold delay
+# chain about as long as the macro clock tree, which takes 270 ps more.
+set flop_latency 175
+set macro_latency 350
+set crossing_delay 80
+set table_crossing_delay 350
+
 # Read the slow corner and the netlist with its hierarchy
 foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
                     [glob $platform/lib/NLDM/fakeregfile_*x64.lib]] {
@@ -34,18 +45,6 @@ set period [get_property [get_clocks core_clock] period]
 report_worst_slack -max
 report_tns
 
-# Clock latency allowed in each unit
-# A unit's outputs leave after its own clock tree, and its flops capture
-# after it. The table's macros sit behind a deeper tree than any flop, but
-# every table input needs a hold delay chain about as long as that tree, so
-# its capture gains nothing and the chains take 150 ps more.
-proc unit_latency {unit edge} {
-  if {$unit eq "hlv_table"} {
-    return [expr {$edge eq "launch" ? 350 : -150}]
-  }
-  return 150
-}
-
 # Name the unit of every laid-out instance
 set instances {}
 foreach cell [get_cells -hierarchical *] {
@@ -60,20 +59,6 @@ set unit_of [dict create]
 foreach entry $instances {
   dict set unit_of [lindex $entry 0]/ [lindex $entry 1]
 }
-
-# Budget the first instance of a unit placed more than once
-# The layout uses the unit's default parameters, which are those of its first
-# instance (thread 0).
-set instances [lsort -dictionary -index 0 $instances]
-set kept {}
-foreach entry $instances {
-  if {[lsearch -index 1 $kept [lindex $entry 1]] < 0} {
-    lappend kept $entry
-  }
-}
-set instances $kept
-puts "budget: [llength $instances] unit instances budgeted in $top"
-
 foreach unit $units {
   if {[lsearch -index 1 $instances $unit] < 0} {
     puts "budget: FAIL no instance of $unit"
@@ -94,24 +79,28 @@ proc owner {pin_name} {
   return $best
 }
 
-proc owner_latency {pin_name edge} {
-  set best [owner $pin_name]
-  if {$best eq ""} {
-    return 0
+# Delay the clock of every flop and macro in a unit by its tree
+set flop_clocks {}
+foreach pin [all_registers -clock_pins] {
+  if {[owner [get_full_name $pin]] ne ""} {
+    lappend flop_clocks $pin
   }
-  return [unit_latency [lindex $best 1] $edge]
 }
-
-proc worst_arrival {pin} {
-  set worst -1e30
-  foreach property {arrival_max_rise arrival_max_fall} {
-    set value [get_property $pin $property]
-    if {[string is double -strict $value] && $value > $worst} {
-      set worst $value
+set macro_clocks {}
+foreach cell [get_cells -hierarchical *] {
+  if {[string match "fakeregfile*" [get_property $cell ref_name]]} {
+    foreach name {rclk wclk} {
+      lappend macro_clocks [get_pins [get_full_name $cell]/$name]
     }
   }
-  return $worst
 }
+if {[llength $flop_clocks] > 0} {
+  set_clock_latency $flop_latency $flop_clocks
+}
+if {[llength $macro_clocks] > 0} {
+  set_clock_latency $macro_latency $macro_clocks
+}
+puts "budget: [llength $flop_clocks] flop and [llength $macro_clocks] macro clock pins delayed"
 
 # Walk the net of a unit port through the hierarchy
 # Returns the leaf driver, the leaf loads and the block ports on the net.
@@ -141,16 +130,11 @@ proc net_ends {hier_pin} {
   return [list $driver $loads $ports]
 }
 
-# Charge every unit boundary crossing with its layout cost
-# A laid-out unit buffers each port and reaches it over a wire from the
-# perimeter, which synthesis does not see. Each crossing from one unit, or
-# the block's port, into another is given a net delay of crossing_delay, so
-# that a path through many units, and a unit that passes a signal straight
-# through, keep room for it.
-set crossing_delay 80
+# Charge every crossing into a unit
 set crossings 0
 foreach entry $instances {
   lassign $entry path unit
+  set delay [expr {$unit eq "hlv_table" ? $table_crossing_delay : $crossing_delay}]
   foreach hier_pin [get_pins -quiet $path/*] {
     if {[get_property $hier_pin direction] ne "input"} {
       continue
@@ -160,11 +144,9 @@ foreach entry $instances {
       continue
     }
     lassign $ends driver loads ports
-    if {$driver eq ""} {
-      foreach port $ports {
-        if {[get_property $port direction] eq "input"} {
-          set driver $port
-        }
+    foreach port $ports {
+      if {$driver eq "" && [get_property $port direction] eq "input"} {
+        set driver $port
       }
     }
     if {$driver eq ""} {
@@ -174,21 +156,33 @@ foreach entry $instances {
     foreach load $loads {
       set load_owner [lindex [owner [get_full_name $load]] 0]
       if {$load_owner eq "$path/" && $driver_owner ne $load_owner} {
-        set_assigned_delay -net -from $driver -to $load $crossing_delay
+        set_assigned_delay -net -from $driver -to $load $delay
         incr crossings
       }
     }
   }
 }
-puts "budget: $crossings unit crossings charged $crossing_delay ps"
+puts "budget: $crossings unit crossings charged"
 report_worst_slack -max
 report_tns
 
+proc worst_arrival {pin} {
+  set worst -1e30
+  foreach property {arrival_max_rise arrival_max_fall} {
+    set value [get_property $pin $property]
+    if {[string is double -strict $value] && $value > $worst} {
+      set worst $value
+    }
+  }
+  return $worst
+}
+
 # Place one boundary bit
-# The path through the bit takes D = period - slack. Its driver and receiver
-# get the slack, and the latency difference of their units, in proportion to
-# the delay on each side, so a feedthrough unit keeps its share too. The bit
-# sits in the middle of its crossing.
+# The bit sits in the middle of its crossing, at arrival a. The path through
+# it takes D = period - slack, and driver and receiver share the slack in
+# proportion to the time on each side, so a unit that passes a signal
+# straight through keeps its share too. Between a unit and a block port
+# there is no other unit, so the unit takes all of the slack on its side.
 proc boundary_time {hier_pin} {
   global period crossing_delay
   set ends [net_ends $hier_pin]
@@ -196,11 +190,18 @@ proc boundary_time {hier_pin} {
     return ""
   }
   lassign $ends driver loads ports
-  set driver_latency 0
   set arrival ""
   set slack ""
+  set from_port 0
+  set to_port 0
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      set from_port 1
+    } else {
+      set to_port 1
+    }
+  }
   if {$driver ne ""} {
-    set driver_latency [owner_latency [get_full_name $driver] launch]
     set arrival [worst_arrival $driver]
     set slack [get_property $driver slack_max]
   } else {
@@ -220,35 +221,37 @@ proc boundary_time {hier_pin} {
       abs($slack) > 1e6 || $arrival < -1e6} {
     return ""
   }
-  set receiver_latency ""
-  foreach load $loads {
-    set value [owner_latency [get_full_name $load] capture]
-    if {$receiver_latency eq "" || $value < $receiver_latency} {
-      set receiver_latency $value
-    }
+  set arrival [expr {$arrival + $crossing_delay / 2.0}]
+  if {$from_port} {
+    return $arrival
   }
-  foreach port $ports {
-    if {[get_property $port direction] eq "output"} {
-      set receiver_latency 0
-    }
-  }
-  if {$receiver_latency eq ""} {
-    set receiver_latency 0
+  if {$to_port} {
+    return [expr {$arrival + $slack}]
   }
   set used [expr {$period - $slack}]
   if {$used <= 0} {
     return ""
   }
-  set arrival [expr {$arrival + $crossing_delay / 2.0}]
-  set room [expr {$slack + $receiver_latency - $driver_latency}]
-  return [expr {$driver_latency + $arrival + $room * $arrival / $used}]
+  return [expr {$arrival + $slack * $arrival / $used}]
 }
+
+# Budget the first instance of a unit placed more than once
+# The layout uses the unit's default parameters, which are those of its first
+# instance (thread 0).
+set instances [lsort -dictionary -index 0 $instances]
+set kept {}
+foreach entry $instances {
+  if {[lsearch -index 1 $kept [lindex $entry 1]] < 0} {
+    lappend kept $entry
+  }
+}
+puts "budget: [llength $kept] unit instances budgeted in $top"
 
 # Collect the time of every port bit
 set budget [dict create]
 set bits 0
 set placed 0
-foreach entry $instances {
+foreach entry $kept {
   lassign $entry path unit
   foreach hier_pin [get_pins -quiet $path/*] {
     set name [get_property $hier_pin lib_pin_name]
