@@ -243,13 +243,13 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Engine cover points hit | all | 59 of 59 | `make coverage` |
 | Engine proofs at `HlvReplayCfgFormal` (tokens, withdrawal, barrier, register table, oldest entry shown, presentation bound) and cover tasks | all pass | 6 proofs and 2 cover tasks pass: 4 by induction, the barrier to depth 11 and the register table to depth 5 (bounded) | `make formal` |
 | Engine mutants caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +203.3 ps, TNS 0 | `make synth SYNTH_TOP=hlv_replay_top` |
-| Standard cells and area, full size | | 523,855 cells, 61,400 um2 | `make synth SYNTH_TOP=hlv_replay_top` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +106.3 ps, TNS 0 | `make synth` |
+| Standard cells and area, full size | | 523,855 cells, 61,413 um2 | `make synth` |
 | Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 5 | 3 of 5; the routing of `hlv_replay_window` and `hlv_replay_rename` did not finish (see Layout) | `make pnr` |
 | Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
 
-The engine's cells at full size (`make synth SYNTH_TOP=hlv_replay_top`) are
+The engine's cells at full size (`make synth`) are
 mostly flops and the decoders around them:
 
 | Unit | Cells | Area (um2) |
@@ -297,7 +297,8 @@ because that pass took 371 of the 400 s of its verilation.
 | `make formal` | SymbiYosys proofs of the required properties of both blocks, at `HlvCfgFormal` and `HlvReplayCfgFormal` |
 | `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL, and of the engine alone from its own tests |
 | `make mutants` | Applies the 60 deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, to copies of the RTL and runs their tests |
-| `make synth` | ASAP7 synthesis of the full-size predictor at 400 MHz and its timing; `make synth SYNTH_TOP=hlv_replay_top` synthesizes the engine |
+| `make synth` | ASAP7 synthesis of both blocks at full size and 400 MHz, failing on a negative setup slack; `make synth SYNTH_TOPS=hlv_replay_top` synthesizes the engine alone |
+| `make budget` | Synthesizes both blocks at their layout configurations and writes the boundary time of every unit port to `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc` (see Layout) |
 | `make model` | The Murphi models of the engine with rumur (Debian package `rumur`), outside CI |
 | `make pnr` | Layout of each unit of both blocks at `HlvCfgLayout` and `HlvReplayCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
 | `make gls` | For each block, the tests on the RTL, then the X check and the directed test on its synthesized netlist at the layout configuration in Icarus Verilog (`GLS_BLOCKS=hlv_replay_top` runs the engine alone) |
@@ -326,8 +327,8 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +171.7 ps, TNS 0 | `make synth` |
-| Standard cells, macros and area, full size | | 305,839 cells, 224 macros, 89,234 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +64.6 ps, TNS 0 | `make synth` |
+| Cells (224 of them macros) and area, full size | | 305,001 cells, 89,113 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Committed loads dropped from training, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
@@ -335,7 +336,7 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, partitioned, paced | within 1 point | Miss: coverage 1.09 on `stencil`. At most 0.28 and 0.06 on the other traces | `make targets` |
 | The same, shared with caps of 2, saturated and paced | within 5 points | 0.00 and 0.00 saturated, at most 1.09 and 0.06 paced | `make targets` |
-| Top-level tests checked against the reference model | every response | every response of all 73 runs | `make test` |
+| Top-level tests checked against the reference model, each from a random initial state | every response | every response of 77 of 78 runs; `mispredict_wrap_tie` fails (see Known issues) | `make test` |
 | Line and branch coverage of the RTL, both blocks | 90% and 90% | 99.7% and 98.6% | `make coverage` |
 | Cover points of the test plan hit, both blocks | all | 182 of 182 | `make coverage` |
 | Formal tasks of both blocks (17 proofs and 10 cover tasks) | all pass | 27 of 27 | `make formal` |
@@ -376,14 +377,14 @@ units it contains, are:
 
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
-| `hlv_lookup` with `hlv_lookup_arb` | 81,823 | 7,768 |
-| `hlv_vpq` | 68,984 | 10,605 |
-| `hlv_alloc` (line flops, NRU bits, victim choice) | 52,993 | 5,760 |
-| `hlv_train_lane` with its update and snoop, each of two | 22,053 and 22,151 | 2,440 and 2,456 |
-| `hlv_ctx_counters` | 11,619 | 1,677 |
+| `hlv_lookup` with `hlv_lookup_arb` | 83,430 | 7,971 |
+| `hlv_vpq` | 68,308 | 10,508 |
+| `hlv_alloc` (line flops, NRU bits, victim choice) | 53,053 | 5,760 |
+| `hlv_train_lane` with its update and snoop, each of two | 24,994 and 24,931 | 2,744 and 2,734 |
+| `hlv_ctx_counters` | 11,627 | 1,662 |
 | `hlv_train_queue`, each of two | 8,446 and 8,397 | 1,341 and 1,336 |
-| `hlv_train_walk` with its two snoops | 8,288 | 774 |
-| `hlv_conf` | 6,638 | 744 |
+| `hlv_train_walk` with its two snoops | 10,906 | 1,034 |
+| `hlv_conf` | 6,727 | 755 |
 
 ### Layout
 
@@ -477,7 +478,7 @@ delays that a zero-delay simulation does not have.
   cycle to every array access, so the design keeps the buffers.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
   `make synth`), because each thread has its own copy of the meta and value
-  arrays, and 305,839 cells. Most of the logic is the 64-bit datapath of
+  arrays, and 305,001 cells. Most of the logic is the 64-bit datapath of
   three lookup, three writeback and two commit ports, and the two 64-bit
   values of each VPQ entry, which must stay in flops because a mispredict is
   reported one cycle after its writeback.
@@ -499,11 +500,6 @@ delays that a zero-delay simulation does not have.
   violations after the first iteration, down to 12,577 within the second
   for rename. Run each alone on a machine with 10 GB free (for example
   `make pnr PNR_UNITS= PNR_REPLAY_UNITS=hlv_replay_window`).
-- The predictor's figures of `make synth`, `make pnr` and `make gls` were
-  measured on the RTL of release 1.0. Release 1.1 changed only the squash
-  compare of `hlv_pkg` (an equality term beside the age compare, used in
-  `hlv_lookup`, `hlv_vpq` and `hlv_validate`), and these targets were not
-  run again for it.
 - The engine's proofs run at `HlvReplayCfgFormal` only. Two of them are
   bounded: the barrier task to depth 11, and the register-table task to
   depth 5, at which no dispatch reads a stale register, so its second rule
