@@ -179,12 +179,13 @@ proc worst_arrival {pin} {
 
 # Place one boundary bit
 # The bit sits in the middle of its crossing, at arrival a. The path through
-# it takes D = period - slack, and driver and receiver share the slack in
-# proportion to the time on each side, so a unit that passes a signal
-# straight through keeps its share too. Between a unit and a block port
-# there is no other unit, so the unit takes all of the slack on its side.
+# it takes D = period - slack after its launching clock tree, and driver and
+# receiver share the slack in proportion to the time on each side, so a unit
+# that passes a signal straight through keeps its share too. Between a unit
+# and a block port there is no other unit, so the unit takes all of the
+# slack on its side.
 proc boundary_time {hier_pin} {
-  global period crossing_delay
+  global period crossing_delay flop_latency
   set ends [net_ends $hier_pin]
   if {$ends eq ""} {
     return ""
@@ -232,7 +233,8 @@ proc boundary_time {hier_pin} {
   if {$used <= 0} {
     return ""
   }
-  return [expr {$arrival + $slack * $arrival / $used}]
+  set share [expr {max(0.0, min(1.0, ($arrival - $flop_latency) / $used))}]
+  return [expr {$arrival + $slack * $share}]
 }
 
 # Budget the first instance of a unit placed more than once
