@@ -23,9 +23,10 @@ rule of the predictor: a flush no longer squashes an id with the flush's
 index and the other wrap bit, which a core with 256 instructions in flight
 gives when it flushes from one past the youngest (interface specification,
 ROB age). Both blocks pass `make ci`, `make synth` at 400 MHz with positive
-slack and `make gls`. `make pnr` signs off the ten units of the predictor
-and three of the five units of the engine at their layout configurations;
-the routing of the other two did not finish (see Known issues). The second
+slack and `make gls`. The units are laid out against boundary budgets in
+which the input and output delays of every unit boundary add up to the
+clock period (see Layout), and `make pnr` signs off only some of them
+against those budgets (see Known issues). The second
 companion block, a memory-dependence predictor, is not built yet (see Known
 issues), and no known issue is a data corruption or a hang while the core
 keeps to the protocol of the interface specification.
@@ -245,7 +246,7 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Engine mutants caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +106.3 ps, TNS 0 | `make synth` |
 | Standard cells and area, full size | | 523,855 cells, 61,413 um2 | `make synth` |
-| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 5 | 3 of 5; the routing of `hlv_replay_window` and `hlv_replay_rename` did not finish (see Layout) | `make pnr` |
+| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: 2 of 5 (see Layout and Known issues) | `make pnr` |
 | Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
 
@@ -342,7 +343,7 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Formal tasks of both blocks (17 proofs and 10 cover tasks) | all pass | 27 of 27 | `make formal` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner | all 10 | 10 of 10 (see Layout) | `make pnr` |
+| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 10 | Miss: 4 of 10 (see Layout and Known issues) | `make pnr` |
 
 `make test` runs the trace measurements of `make targets` as one of its
 suites, so every figure of `make targets` is also checked in CI. A miss
@@ -388,78 +389,88 @@ units it contains, are:
 
 ### Layout
 
-The whole block has 104,298 cells even at `HlvCfgLayout` (the synthesis
-step of `make gls`), past the 40,000 cells of one whole-block
-layout, because the 64-bit datapaths of the ports do not shrink with the
-table. `make pnr` therefore lays out the units one at a time at
-`HlvCfgLayout`, from one flow configuration (`syn/config.mk`) and one SDC
-(`syn/constraint.sdc`). The SDC sets the 2.5 ns clock and separate minimum
-and maximum delays on every port: each side of a unit boundary takes 750 ps
-of the cycle, and each unit holds its outputs for 100 ps after the clock
-edge, which every input assumes. `syn/pnr_check.sh` then passes a unit only
-when every net is routed, the router reports no DRC violation, setup and
-hold slack are not negative at the slow (WC) and fast (BC) corners against
-that SDC, and the reset recovery and removal paths are timed (`hlv_table`
-has no flops and no reset input).
+The whole block has 103,823 cells even at `HlvCfgLayout` (the synthesis
+step of `make gls`), past the 40,000 cells of one whole-block layout,
+because the 64-bit datapaths of the ports do not shrink with the table.
+`make pnr` therefore lays out the units one at a time at `HlvCfgLayout`, from
+one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`).
 
-| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, worse corner (ps) | Router DRC | Result |
+Every signal that crosses a unit boundary has a boundary time *t*, the time
+after the clock edge at which it crosses. The SDC gives the driving unit an
+output delay of 2,500 - *t* ps and the receiving unit an input delay of *t*,
+so the two delays of every boundary add up to the clock period. Block ports
+cross at 750 ps, except the APB read data and error, which follow the
+address through the register decode (1,500 ps), and the engine's requests,
+which the select picks after the flops of the cycle (1,250 ps). `make budget`
+places *t* for every unit port bit. It synthesizes each block at its layout
+configuration with every module kept and times it with each flop clock
+175 ps and each macro clock 350 ps late, and with every crossing into a unit
+charged 80 ps for port buffers and wires (350 ps into `hlv_table`, whose
+inputs also need hold delay chains). The slack of the worst path through a
+bit is then shared between the two sides in proportion to their delays, and
+a unit next to a block port takes all of the slack on its side. The times
+are in `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc`, and
+`make budget` must be run again when the RTL changes. A unit placed once per
+thread (`hlv_train_lane`, `hlv_train_queue`) is laid out and budgeted with the
+parameters of thread 0. Each unit holds its outputs for 100 ps after the
+clock edge, which every input assumes.
+
+`syn/pnr_check.sh` passes a unit only when every net is routed, the router
+reports no DRC violation, setup and hold slack are not negative at the slow
+(WC) and fast (BC) corners against that SDC, and the reset recovery and
+removal paths are timed (`hlv_table` has no flops and no reset input).
+
+The predictor's units, laid out from this release's RTL and budgets:
+
+| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, BC (ps) | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `hlv_validate` | 1,645 | 163 | +450.9 | +3.0 | 0 | passes |
-| `hlv_conf` | 7,803 | 848 | +367.4 | +21.4 | 0 | passes |
-| `hlv_ctx` | 14,891 | 1,967 | +93.4 | +32.7 | 0 | passes |
-| `hlv_alloc` | 4,768 | 537 | +76.0 | +11.4 | 0 | passes |
-| `hlv_vpq` | 9,897 | 1,491 | +184.9 | +24.2 | 0 | passes |
-| `hlv_train_queue` | 3,565 | 504 | +472.8 | +16.9 | 0 | passes |
-| `hlv_train_walk` | 1,804 | 194 | +940.2 | +0.4 | 0 | passes |
-| `hlv_train_lane` | 19,240 | 2,197 | +14.3 | +26.9 | 0 | passes |
-| `hlv_lookup` | 34,276 | 3,402 | +94.9 | +29.5 | 0 | passes |
-| `hlv_table` (80 macros) | 26,366 | 22,305 | +297.4 | +38.2 | 0 | passes |
+| `hlv_validate` | 1,656 | 162 | +29.9 | +4.8 | 0 | passes |
+| `hlv_conf` | 7,821 | 851 | +65.7 | +24.4 | 0 | passes |
+| `hlv_train_queue` | 3,581 | 506 | +36.9 | +44.1 | 0 | passes |
+| `hlv_train_walk` | 1,804 | 194 | +86.5 | +1.5 | 0 | passes |
+| `hlv_ctx` | 14,960 | 1,976 | -11.7 | +11.2 | 0 | fails setup |
+| `hlv_alloc` | 4,805 | 540 | -29.8 | +24.6 | 0 | fails setup |
+| `hlv_vpq` | | | none negative after global routing | | | detailed routing not finished |
+| `hlv_lookup` | | | -41.1 after global routing | | | not routed in detail |
+| `hlv_train_lane` | | | -239.8 after global routing | | | not routed in detail |
+| `hlv_table` (80 macros) | | | none negative after global routing | | | not routed in detail |
 
-The predictor's units were laid out for release 1.0. `hlv_lookup` was laid
-out from the RTL of release 1.0, and the other units from earlier commits
-whose files for those units differ from it only by comments and added types
-in `hlv_pkg` and `hlv_train_pkg`, and by the names of simulation assertions
-in `hlv_vpq` and `hlv_validate`. Release 1.1 changes the squash compare of
-`hlv_pkg` (see Known issues). `hlv_table` was run in steps with the settings
-of release 1.0's `syn/config.mk`: its placement came from a run with the
-same placement settings, and detailed routing was resumed from the
-global-route result. Every unit was checked by `syn/pnr_check.sh` against
-release 1.0's `syn/constraint.sdc`. The units use 40% core utilization, except
-`hlv_train_lane` and `hlv_lookup` (30%), `hlv_table` (35%) and
-`hlv_train_walk` (15%), whose thousands of ports need the perimeter.
+The units use 40% core utilization, except `hlv_train_lane` and
+`hlv_lookup` (30%), `hlv_table` (35%) and `hlv_train_walk` (15%), whose
+thousands of ports need the perimeter.
 
 `hlv_table` has no flops, so every input goes straight to a macro pin and
 its hold check is against the macro clock latency. `syn/hlv_table_macros.tcl`
 places its 80 macros in groups of four whose clock pins meet in one gap, a
 fanout limit of eight keeps the clock leaves short, and a hold repair after
 clock tree synthesis (`syn/hlv_table_hold.tcl`) inserts the delay chains
-that the inputs need, 10,853 buffers, more than the flow's own repair may
-insert. Detailed routing of `hlv_table` took 50 minutes and 20 GB, and
-of `hlv_lookup` 33 minutes and 11 GB, so `make pnr` needs a machine with
-more than 20 GB of memory.
+that the inputs need, 9,918 buffers, more than the flow's own repair may
+insert. Its detailed routing took 20 GB in the layout of release 1.0, and
+this time the kernel stopped it at 11 GB beside other layouts on a 23 GB
+machine, so `make pnr` needs a machine with more than 20 GB of memory free
+for it.
 
 The engine has 56,581 cells at `HlvReplayCfgLayout` (the synthesis step of
 `make gls`), so `make pnr` lays out its units one at a time too, from the
-same flow configuration and SDC. Three units pass. The detailed routing of
-`hlv_replay_window` and `hlv_replay_rename` did not finish (see Known
-issues), and their figures below come from global routing.
+same flow configuration, SDC and kind of budget.
 
 | Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, BC (ps) | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `hlv_replay_token` | 3,155 | 385 | +242.4 | +28.5 | 0 | passes |
-| `hlv_replay_select` | 3,018 | 328 | +115.7 | +23.5 | 0 | passes |
-| `hlv_replay_ctx` | 8,143 | 1,069 | +160.1 | +34.6 | 0 | passes |
-| `hlv_replay_window` | 19,286 | 2,459 | +36.5 after global routing | +22.1 after placement | 11,002 after the first router iteration | not finished |
-| `hlv_replay_rename` | 23,716 | 2,716 | +69.6 after global routing | +48.3 after placement | 22,894 after the first router iteration, 12,577 within the second | not finished |
+| `hlv_replay_token` | 3,160 | 385 | +35.3 | +25.0 | 0 | passes |
+| `hlv_replay_select` | 3,086 | 333 | +22.0 | +27.8 | 0 | passes |
+| `hlv_replay_ctx` | 8,206 | 1,075 | -13.2 | +32.3 | 0 | fails setup |
+| `hlv_replay_window` | | | -67.7 after global routing | | | not routed in detail |
+| `hlv_replay_rename` | | | none negative after global routing | | | not routed in detail |
 
 `hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
 between pins, because on one track the pin placer put `clk_i` and `rst_ni`
 side by side and the router kept one spacing violation between them.
 
-Paths between units are timed by `make synth` at full size, where the
-whole block is one netlist. The little logic of `hlv_top` and `hlv_train`
-outside these units (port gating, lane wiring and table write selection) is
-in no unit layout. The gate-level simulation uses the synthesized netlist of
+Paths between units are covered by the budgets at the layout
+configurations, and timed by `make synth` at full size, where each block is
+one netlist. The little logic of `hlv_top` and `hlv_train` outside these
+units (port gating, lane wiring and table write selection) is in no unit
+layout and takes its share of the budget of the signals through it. The gate-level simulation uses the synthesized netlist of
 `hlv_top_layout`, not a routed one, because the routed clock tree needs
 delays that a zero-delay simulation does not have.
 
@@ -468,12 +479,36 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- The layout is signed off unit by unit only. Paths between units are timed
-  at full size by `make synth`, before placement, and the little logic of
-  `hlv_top` and `hlv_train` outside the units is in no layout.
-- `hlv_table` meets hold at its inputs only through 10,853 hold buffers,
-  because its inputs reach the macros straight from the ports while the
-  macro clock pins see several hundred picoseconds of clock latency.
+- `make pnr` signs off 6 of the 15 units against the boundary budgets:
+  `hlv_validate`, `hlv_conf`, `hlv_train_queue`, `hlv_train_walk`,
+  `hlv_replay_token` and `hlv_replay_select`. `hlv_ctx` (-11.7 ps),
+  `hlv_alloc` (-29.8 ps) and `hlv_replay_ctx` (-13.2 ps) route with no DRC
+  violation but miss setup. `hlv_lookup` (-41.1 ps), `hlv_train_lane`
+  (-239.8 ps) and `hlv_replay_window` (-67.7 ps) miss after global routing
+  and were not routed in detail. `hlv_vpq`, `hlv_table` and
+  `hlv_replay_rename` have no negative slack after global routing, but their
+  detailed routing did not finish in the time available. The causes are in
+  the budget. It takes a clock tree of 175 ps in every unit, while the
+  laid-out trees run from about 70 ps in the small units to 210 ps in
+  `hlv_replay_window`, so a late input of a small unit (`hlv_alloc`
+  `nru_touch_i` at 2,609 ps) and a flop output of a large unit
+  (`hlv_replay_window` `pending_o`) miss. `syn/budget.tcl` also matches
+  instance paths as glob patterns, so the thread-0 instances of
+  `hlv_train_lane` and `hlv_train_queue`, whose paths hold brackets, get
+  neither the clock tree allowance nor the crossing charge, and some lane
+  flop outputs get times as early as 148 ps. With 80 ps charged per
+  crossing, the predictor at `HlvCfgLayout` has -13 ps of slack on its worst
+  path, so paths that cross several units in one cycle (the victim choice
+  between `hlv_train_lane` and `hlv_alloc`, the VPQ read of `hlv_validate`)
+  leave little to share. The fixes are a clock tree figure per unit and
+  exact instance matching in `syn/budget.tcl`, then registers on the unit
+  outputs that feed long paths in the next unit. Four budgets were laid
+  out in turn, and these figures come from the last.
+- The layout is signed off unit by unit only. The little logic of `hlv_top`
+  and `hlv_train` outside the units is in no layout.
+- `hlv_table` meets hold at its inputs only through 9,918 hold buffers
+  (after clock tree synthesis in `make pnr`), because its inputs reach the macros straight from the ports while
+  the macro clock pins see several hundred picoseconds of clock latency.
   Registering the inputs inside the unit would remove them but would add a
   cycle to every array access, so the design keeps the buffers.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
@@ -491,15 +526,6 @@ delays that a zero-delay simulation does not have.
 - Six lines and six branches of `make coverage` count as missed although the
   tests take them. They are early `return` statements inside an `if`, whose
   counter Verilator 5.052 places after the `return`.
-- `make pnr` misses on two engine units. The detailed router of
-  `hlv_replay_window` and `hlv_replay_rename` needs 8 to 10 GB per unit, and
-  beside other jobs on a 23 GB machine the kernel stopped it three times. A
-  last run of rename was stopped in its second router iteration because it
-  could not finish in the time available. The best figures are +36.5 and
-  +69.6 ps of setup slack after global routing, and 11,002 and 22,894 router
-  violations after the first iteration, down to 12,577 within the second
-  for rename. Run each alone on a machine with 10 GB free (for example
-  `make pnr PNR_UNITS= PNR_REPLAY_UNITS=hlv_replay_window`).
 - The engine's proofs run at `HlvReplayCfgFormal` only. Two of them are
   bounded: the barrier task to depth 11, and the register-table task to
   depth 5, at which no dispatch reads a stale register, so its second rule
