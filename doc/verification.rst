@@ -76,10 +76,10 @@ background of any test.
 Tests
 -----
 
-``make test`` runs ``dv/run_all.sh``, which starts four suites at the same
+``make test`` runs ``dv/run_all.sh``, which starts five suites at the same
 time and ends with one line of totals: the two unit testbenches, the
-top-level tests below, and the trace runs of ``make targets``, whose every
-figure counts as one check against its target. Each suite builds its
+top-level tests below, the trace runs of ``make targets``, whose every
+figure counts as one check against its target, and the engine's tests. Each suite builds its
 testbench once. The unit and top-level testbenches are built with coverage
 instrumentation (see `Coverage`_) and at ``-O0``, because compiling them takes
 far longer than running them. The trace bench is built without coverage. The
