@@ -430,7 +430,7 @@ The predictor's units, laid out from this release's RTL and budgets:
 | `hlv_train_walk` | 1,804 | 194 | +86.5 | +1.5 | 0 | passes |
 | `hlv_ctx` | 14,960 | 1,976 | -11.7 | +11.2 | 0 | fails setup |
 | `hlv_alloc` | 4,805 | 540 | -29.8 | +24.6 | 0 | fails setup |
-| `hlv_vpq` | | | none negative after global routing | | | detailed routing not finished |
+| `hlv_vpq` | 10,041 | 1,507 | -7.9 | +39.6 | 0 | fails setup |
 | `hlv_lookup` | | | -41.1 after global routing | | | not routed in detail |
 | `hlv_train_lane` | | | -239.8 after global routing | | | not routed in detail |
 | `hlv_table` (80 macros) | | | none negative after global routing | | | not routed in detail |
@@ -482,12 +482,12 @@ delays that a zero-delay simulation does not have.
 - `make pnr` signs off 6 of the 15 units against the boundary budgets:
   `hlv_validate`, `hlv_conf`, `hlv_train_queue`, `hlv_train_walk`,
   `hlv_replay_token` and `hlv_replay_select`. `hlv_ctx` (-11.7 ps),
-  `hlv_alloc` (-29.8 ps) and `hlv_replay_ctx` (-13.2 ps) route with no DRC
-  violation but miss setup. `hlv_lookup` (-41.1 ps), `hlv_train_lane`
+  `hlv_alloc` (-29.8 ps), `hlv_vpq` (-7.9 ps) and `hlv_replay_ctx`
+  (-13.2 ps) route with no DRC violation but miss setup. `hlv_lookup` (-41.1 ps), `hlv_train_lane`
   (-239.8 ps) and `hlv_replay_window` (-67.7 ps) miss after global routing
-  and were not routed in detail. `hlv_vpq`, `hlv_table` and
-  `hlv_replay_rename` have no negative slack after global routing, but their
-  detailed routing did not finish in the time available. The causes are in
+  and were not routed in detail. `hlv_table` and `hlv_replay_rename` have
+  no negative slack after global routing, but were not routed in detail in
+  the time available. The causes are in
   the budget. It takes a clock tree of 175 ps in every unit, while the
   laid-out trees run from about 70 ps in the small units to 210 ps in
   `hlv_replay_window`, so a late input of a small unit (`hlv_alloc`
