@@ -279,9 +279,12 @@ read the prediction.
 
 `make ci` is the test command of the repository. CI calls it through
 `.ci/run`, which installs the packages it needs and runs `make -k -j 6 -O ci`.
-A run of this state from a clean clone took 34 minutes on an 8-core
+A run of release 1.1 from a clean clone took 34 minutes on an 8-core
 machine with 23 GB, with the compiler cache of the mutants starting empty.
-The other targets run outside CI.
+This state was run from a clean clone beside layout jobs that loaded the
+machine twice over: every check passed except six mutants that did not end
+within the runner's 30-minute limit, and run again alone, those six were
+caught in 21 to 65 s each. The other targets run outside CI.
 
 `make mutants` first builds one unmodified copy of each testbench and keeps
 its compiled objects in a ccache folder under `build/mutants`, so that each
