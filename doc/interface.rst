@@ -380,7 +380,8 @@ mispredict of its thread with the other wrap bit. The age compare orders
 these two ids neither way, so the reported load is the mispredict that no
 other mispredict of the thread in cycle *w* is older than, on the lowest
 writeback port if several qualify. With only these two, that is the lower
-port.
+port. If every mispredict of the thread in cycle *w* has an older one, the
+one on the lowest writeback port is reported.
 ``mispredict_o[T].valid`` is high for that one cycle only.
 
 Commit
@@ -783,7 +784,8 @@ of any counter returns the holding register, so a read of ``_LO`` followed by
 ``_HI`` is atomic. A lookup is
 counted in the cycle of its response, a commit in its own cycle, and an
 update when it is dropped or written. A writeback or commit that fails its
-check counts in its own cycle, an update dropped for a full queue in
+check, and a writeback that sets ``consumed`` for a load that did not
+predict, count in their own cycle, an update dropped for a full queue in
 *c* + 1 after its commit in *c*, and an update dropped as stale or refused
 in *i* + 1 after its issue in *i*. A read sees the events of cycles up
 to two cycles before it, because the increments are registered before they
