@@ -68,8 +68,13 @@ module hlv_validate
     end
   end
 
-  // Select the oldest candidate of each thread, the lower port on equal ids
+  // Select the oldest candidate of each thread
+  // A candidate qualifies when no other candidate of its thread is older. ROB
+  // age orders only ids within 256 of each other, so three candidates can each
+  // have an older one; then none qualifies and the lowest candidate is taken.
+  // Among several qualifying candidates (equal ids) the lowest port is taken.
   logic [NumThreads-1:0][NumWbPorts-1:0] thread_candidate;
+  logic [NumThreads-1:0][NumWbPorts-1:0] qualify;
   logic [NumThreads-1:0][NumWbPorts-1:0] select;
   mispredict_t [NumThreads-1:0] report_d;
   mispredict_t [NumThreads-1:0] report_q;
@@ -80,16 +85,25 @@ module hlv_validate
         thread_candidate[thread][port] = candidate[port] && wb_req_i[port].thread == 1'(thread);
       end
 
-      report_d[thread] = '0;
       for (int unsigned port = 0; port < NumWbPorts; port++) begin
-        select[thread][port] = thread_candidate[thread][port];
+        qualify[thread][port] = thread_candidate[thread][port];
         for (int unsigned other = 0; other < NumWbPorts; other++) begin
-          if (other < port) begin
-            select[thread][port] &= !thread_candidate[thread][other] || older[port][other];
-          end else if (other > port) begin
-            select[thread][port] &= !thread_candidate[thread][other] || !older[other][port];
+          if (other != port) begin
+            qualify[thread][port] &= !thread_candidate[thread][other] || !older[other][port];
           end
         end
+      end
+
+      report_d[thread] = '0;
+      for (int unsigned port = 0; port < NumWbPorts; port++) begin
+        logic pick;
+        logic taken;
+        pick = |qualify[thread] ? qualify[thread][port] : thread_candidate[thread][port];
+        taken = 1'b0;
+        for (int unsigned lower = 0; lower < port; lower++) begin
+          taken |= |qualify[thread] ? qualify[thread][lower] : thread_candidate[thread][lower];
+        end
+        select[thread][port] = pick && !taken;
         report_d[thread].valid |= select[thread][port];
         report_d[thread].rob_id |= select[thread][port] ? wb_req_i[port].rob_id : '0;
         report_d[thread].vpq_idx |= select[thread][port] ? wb_req_i[port].vpq_idx : '0;
@@ -118,13 +132,26 @@ module hlv_validate
         |thread_candidate[thread]
     ));
 
+    a_candidate_is_reported :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+        rst_ni && |thread_candidate[thread]
+    ) || mispredict_o[thread].valid);
+
     for (genvar port = 0; port < NumWbPorts; port++) begin : g_port
+      // The report has no older candidate, unless every candidate had one
       a_report_is_oldest :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(mispredict_o[thread].valid && $past(
-          thread_candidate[thread][port]
+          |qualify[thread] && thread_candidate[thread][port]
       ) && hlv_rob_older(
           $past(wb_req_i[port].rob_id), mispredict_o[thread].rob_id
       )));
+
+      // With no candidate unordered below it, the lowest candidate is reported
+      a_report_lowest_when_unordered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(mispredict_o[thread].valid && $past(
+          !(|qualify[thread]) && thread_candidate[thread][port] &&
+          !(|(thread_candidate[thread] & ((NumWbPorts)'(1) << port) - 1))
+      )) || mispredict_o[thread].rob_id == $past(wb_req_i[port].rob_id));
     end
   end
 `endif
