@@ -67,11 +67,13 @@ foreach unit $units {
 }
 
 # Find the unit instance holding a leaf pin, or none for the block
+# Instance paths hold brackets (g_thread[0]), so they are compared as plain
+# prefixes, never as patterns.
 proc owner {pin_name} {
   global unit_of
   set best ""
   dict for {path unit} $unit_of {
-    if {[string match "$path*" $pin_name] &&
+    if {[string equal -length [string length $path] $path $pin_name] &&
         ($best eq "" || [string length $path] > [string length [lindex $best 0]])} {
       set best [list $path $unit]
     }
@@ -183,7 +185,8 @@ proc worst_arrival {pin} {
 # receiver share the slack in proportion to the time on each side, so a unit
 # that passes a signal straight through keeps its share too. Between a unit
 # and a block port there is no other unit, so the unit takes all of the
-# slack on its side.
+# slack on its side. Returns the net's driver, the time and the range of
+# times that the synthesized block allows, a to a + slack.
 proc boundary_time {hier_pin} {
   global period crossing_delay flop_latency
   set ends [net_ends $hier_pin]
@@ -193,6 +196,7 @@ proc boundary_time {hier_pin} {
   lassign $ends driver loads ports
   set arrival ""
   set slack ""
+  set source ""
   set from_port 0
   set to_port 0
   foreach port $ports {
@@ -203,11 +207,13 @@ proc boundary_time {hier_pin} {
     }
   }
   if {$driver ne ""} {
+    set source [get_full_name $driver]
     set arrival [worst_arrival $driver]
     set slack [get_property $driver slack_max]
   } else {
     foreach port $ports {
       if {[get_property $port direction] eq "input"} {
+        set source [get_full_name $port]
         set arrival [worst_arrival $port]
       }
     }
@@ -218,58 +224,158 @@ proc boundary_time {hier_pin} {
       }
     }
   }
-  if {$arrival eq "" || $slack eq "" || ![string is double -strict $slack] ||
-      abs($slack) > 1e6 || $arrival < -1e6} {
+  if {$source eq ""} {
     return ""
   }
+  if {$arrival eq "" || $slack eq "" || ![string is double -strict $slack] ||
+      abs($slack) > 1e6 || $arrival < -1e6} {
+    return [list $source]
+  }
   set arrival [expr {$arrival + $crossing_delay / 2.0}]
+  set range [list $arrival [expr {$arrival + $slack}]]
   if {$from_port} {
-    return $arrival
+    return [list $source $arrival {*}$range]
   }
   if {$to_port} {
-    return [expr {$arrival + $slack}]
+    return [list $source [expr {$arrival + $slack}] {*}$range]
   }
   set used [expr {$period - $slack}]
   if {$used <= 0} {
-    return ""
+    return [list $source]
   }
   set share [expr {max(0.0, min(1.0, ($arrival - $flop_latency) / $used))}]
-  return [expr {$arrival + $slack * $share}]
+  return [list $source [expr {$arrival + $slack * $share}] {*}$range]
 }
 
-# Budget the first instance of a unit placed more than once
-# The layout uses the unit's default parameters, which are those of its first
-# instance (thread 0).
-set instances [lsort -dictionary -index 0 $instances]
-set kept {}
+# Time every port bit of every instance
+set keys {}
+set key_unit [dict create]
+set key_name [dict create]
+set key_timing [dict create]
+set net_keys [dict create]
 foreach entry $instances {
-  if {[lsearch -index 1 $kept [lindex $entry 1]] < 0} {
-    lappend kept $entry
-  }
-}
-puts "budget: [llength $kept] unit instances budgeted in $top"
-
-# Collect the time of every port bit
-set budget [dict create]
-set bits 0
-set placed 0
-foreach entry $kept {
   lassign $entry path unit
   foreach hier_pin [get_pins -quiet $path/*] {
     set name [get_property $hier_pin lib_pin_name]
     if {$name eq "clk_i" || $name eq "rst_ni"} {
       continue
     }
-    incr bits
-    set time [boundary_time $hier_pin]
-    if {$time eq ""} {
+    set key $path/$name
+    lappend keys $key
+    dict set key_unit $key $unit
+    dict set key_name $key $name
+    set result [boundary_time $hier_pin]
+    if {$result eq ""} {
       continue
     }
-    incr placed
-    dict set budget $unit $name [expr {int(round($time))}]
+    dict lappend net_keys [lindex $result 0] $key
+    if {[llength $result] == 4} {
+      dict set key_timing $key [lrange $result 1 3]
+    }
   }
 }
-puts "budget: $placed of $bits port bits placed, the rest keep the default time"
+
+# Join the bits that must share one time
+# Every bit on one net shares its time, so the two delays of the boundary add
+# up to the clock period. A unit placed once per thread is laid out once, so
+# a port bit shares its time over the instances too, and through them with
+# the units at the other end of each instance's nets.
+set parent [dict create]
+foreach key $keys {
+  dict set parent $key $key
+}
+proc root {key} {
+  global parent
+  while {[dict get $parent $key] ne $key} {
+    set key [dict get $parent $key]
+  }
+  return $key
+}
+proc join_keys {first second} {
+  global parent
+  set first [root $first]
+  set second [root $second]
+  if {$first ne $second} {
+    dict set parent $second $first
+  }
+}
+dict for {source members} $net_keys {
+  foreach key [lrange $members 1 end] {
+    join_keys [lindex $members 0] $key
+  }
+}
+set unit_bits [dict create]
+foreach key $keys {
+  dict lappend unit_bits "[dict get $key_unit $key] [dict get $key_name $key]" $key
+}
+dict for {bit members} $unit_bits {
+  foreach key [lrange $members 1 end] {
+    join_keys [lindex $members 0] $key
+  }
+}
+
+# Place one time for every group
+# The time is the mean of the bits' own times, held within the range that
+# every net of the group allows. A group whose ranges do not overlap takes
+# the middle of the gap and is counted.
+set group_keys [dict create]
+foreach key $keys {
+  dict lappend group_keys [root $key] $key
+}
+set key_time [dict create]
+set groups 0
+set joined 0
+set conflicts 0
+dict for {group members} $group_keys {
+  set low -1e30
+  set high 1e30
+  set sum 0.0
+  set count 0
+  foreach key $members {
+    if {[dict exists $key_timing $key]} {
+      lassign [dict get $key_timing $key] time earliest latest
+      set low [expr {max($low, $earliest)}]
+      set high [expr {min($high, $latest)}]
+      set sum [expr {$sum + $time}]
+      incr count
+    }
+  }
+  if {$count == 0} {
+    continue
+  }
+  incr groups
+  set bits [lmap key $members {list [dict get $key_unit $key] [dict get $key_name $key]}]
+  if {[llength [lsort -unique $bits]] < [llength $bits]} {
+    incr joined
+  }
+  if {$low <= $high} {
+    set time [expr {max($low, min($high, $sum / $count))}]
+  } else {
+    set time [expr {($low + $high) / 2.0}]
+    incr conflicts
+  }
+  foreach key $members {
+    dict set key_time $key [expr {int(round($time))}]
+  }
+}
+puts "budget: [llength $keys] port bits of [llength $instances] unit instances in $top"
+puts "budget: $groups boundary groups placed, $joined over instances, $conflicts with no common time"
+
+# Collect the time of every unit port bit
+set budget [dict create]
+foreach key $keys {
+  set unit [dict get $key_unit $key]
+  set name [dict get $key_name $key]
+  if {![dict exists $key_time $key]} {
+    continue
+  }
+  set time [dict get $key_time $key]
+  if {[dict exists $budget $unit $name] && [dict get $budget $unit $name] != $time} {
+    puts "budget: FAIL $unit $name placed at [dict get $budget $unit $name] and $time"
+    exit 1
+  }
+  dict set budget $unit $name $time
+}
 
 # Write the times, a bus on one line where its bits agree
 set stream [open $output w]
@@ -296,3 +402,76 @@ foreach unit [lsort [dict keys $budget]] {
 }
 close $stream
 puts "budget: wrote $output"
+
+# Check every boundary of every instance in the file just written
+# Each unit port bit is looked up as the layout reads it (the bit, else its
+# bus, else the default time), and compared with the unit port at the other
+# end of the same net.
+set written [dict create]
+set stream [open $output r]
+while {[gets $stream line] >= 0} {
+  if {[regexp {^hlv_boundary (\S+) (\S+) (-?[0-9]+)$} $line -> unit name time]} {
+    dict set written $unit $name $time
+  } elseif {![string match "#*" $line] && $line ne ""} {
+    puts "budget: FAIL unparsed line in $output: $line"
+    exit 1
+  }
+}
+close $stream
+
+proc written_time {unit name} {
+  global written boundary_time
+  set bus [regsub {\[[0-9]+\]$} $name ""]
+  if {[dict exists $written $unit $name]} {
+    return [dict get $written $unit $name]
+  } elseif {[dict exists $written $unit $bus]} {
+    return [dict get $written $unit $bus]
+  }
+  return $boundary_time
+}
+
+set checked 0
+set mismatches 0
+foreach entry $instances {
+  lassign $entry path unit
+  foreach hier_pin [get_pins -quiet $path/*] {
+    set name [get_property $hier_pin lib_pin_name]
+    if {$name eq "clk_i" || $name eq "rst_ni" ||
+        [get_property $hier_pin direction] ne "output"} {
+      continue
+    }
+    set nets [get_nets -quiet -of_objects $hier_pin]
+    if {[llength $nets] == 0} {
+      continue
+    }
+    set time [written_time $unit $name]
+    set iterator [[lindex $nets 0] connected_pin_iterator]
+    while {[$iterator has_next]} {
+      set pin [$iterator next]
+      if {![get_property $pin is_hierarchical]} {
+        continue
+      }
+      set pin_name [get_full_name $pin]
+      set other_path [string range $pin_name 0 [string last / $pin_name]]
+      if {$other_path eq "$path/" || ![dict exists $unit_of $other_path]} {
+        continue
+      }
+      set other_unit [dict get $unit_of $other_path]
+      set other_name [string range $pin_name [string length $other_path] end]
+      set other_time [written_time $other_unit $other_name]
+      incr checked
+      if {$other_time != $time} {
+        incr mismatches
+        if {$mismatches <= 20} {
+          puts "budget: MISMATCH $path/$name at $time, $pin_name at $other_time"
+        }
+      }
+    }
+    $iterator finish
+  }
+}
+puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period"
+if {$checked == 0 || $mismatches > 0} {
+  puts "budget: FAIL"
+  exit 1
+}
