@@ -90,8 +90,6 @@ class hlv_model;
   tb_lookup_t inflight[$];
   bit mp_valid[NumThreads];
   hlv_mispredict_t mp_expected[NumThreads];
-  bit mp_any[NumThreads];
-  hlv_mispredict_t mp_candidates[NumThreads][$];
 
   // Event counters
   longint totals[NumThreads][NumCounters];
@@ -225,8 +223,6 @@ class hlv_model;
       next_seq[t] = 1;
       used[t] = 0;
       mp_valid[t] = 0;
-      mp_any[t] = 0;
-      mp_candidates[t].delete();
       updates_pushed[t] = 0;
       for (int i = 0; i < NumCounters; i++) totals[t][i] = 0;
     end
@@ -1187,12 +1183,12 @@ class hlv_model;
 
   // Oldest mispredict of a thread, from its candidates in port order. A failing writeback can
   // carry an id that the age compare does not order with the others, so the oldest is taken as
-  // the lowest port that no candidate is older than. If every candidate has an older one, there
-  // is no oldest, and a report of any candidate is accepted.
+  // the lowest port that no candidate is older than. If every candidate has an older one, the
+  // lowest port is reported.
   function void rank_mispredicts(int t, hlv_mispredict_t candidates[$]);
     bit found;
     found = 0;
-    mp_expected[t] = '0;
+    mp_expected[t] = candidates.size() > 0 ? candidates[0] : '0;
     foreach (candidates[i]) begin
       bit beaten;
       beaten = 0;
@@ -1203,19 +1199,13 @@ class hlv_model;
       end
     end
     mp_valid[t] = candidates.size() > 0;
-    mp_any[t] = mp_valid[t] && !found;
-    mp_candidates[t] = candidates;
   endfunction
 
   // Report due in this cycle
   function bit mispredict_allowed(int t, hlv_mispredict_t report);
     if (report.valid != mp_valid[t]) return 0;
     if (!mp_valid[t]) return 1;
-    if (!mp_any[t]) return report.rob_id == mp_expected[t].rob_id && report.vpq_idx == mp_expected[t].vpq_idx;
-    foreach (mp_candidates[t][i])
-      if (report.rob_id == mp_candidates[t][i].rob_id && report.vpq_idx == mp_candidates[t][i].vpq_idx)
-        return 1;
-    return 0;
+    return report.rob_id == mp_expected[t].rob_id && report.vpq_idx == mp_expected[t].vpq_idx;
   endfunction
 
   // Writebacks of one cycle
@@ -1564,11 +1554,10 @@ class hlv_model;
     for (int p = 0; p < NumLookupPorts; p++) check_response(p, out.rsp[p]);
     for (int t = 0; t < NumThreads; t++) begin
       check(mispredict_allowed(t, out.mispredict[t]),
-            $sformatf("thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d %s",
+            $sformatf("thread %0d: mispredict report valid %0d rob_id 0x%0h idx %0d, expected valid %0d rob_id 0x%0h idx %0d",
                       t, out.mispredict[t].valid, out.mispredict[t].rob_id,
-                      out.mispredict[t].vpq_idx, mp_valid[t], mp_any[t] ?
-                      $sformatf("with any of %0d candidates", mp_candidates[t].size()) :
-                      $sformatf("rob_id 0x%0h idx %0d", mp_expected[t].rob_id, mp_expected[t].vpq_idx)));
+                      out.mispredict[t].vpq_idx, mp_valid[t], mp_expected[t].rob_id,
+                      mp_expected[t].vpq_idx));
     end
 
     // Transfers of this cycle
