@@ -150,12 +150,14 @@ module tb_hlv_vpq;
   // Expected mispredict reports of the next cycle
   bit expect_report[NumThreads];
   bit [RobIdBits-1:0] expect_rob[NumThreads];
-  bit [NumEntries-1:0] expect_idx[NumThreads];
+  bit [VpqIdxBits-1:0] expect_idx[NumThreads];
 
   int cycle = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned reports = 0;
+  int unsigned unordered_cycles = 0;
+  int unsigned circular_cycles = 0;
   int unsigned trained = 0;
   int unsigned refused = 0;
   string case_name = "";
@@ -167,6 +169,10 @@ module tb_hlv_vpq;
   function automatic bit rob_older(bit [RobIdBits-1:0] a, bit [RobIdBits-1:0] b);
     if (a[RobIdBits-1] == b[RobIdBits-1]) return a[RobIdBits-2:0] < b[RobIdBits-2:0];
     return a[RobIdBits-2:0] > b[RobIdBits-2:0];
+  endfunction
+
+  function automatic bit rob_unordered(bit [RobIdBits-1:0] a, bit [RobIdBits-1:0] b);
+    return a != b && !rob_older(a, b) && !rob_older(b, a);
   endfunction
 
   function automatic bit squashed_by(bit [RobIdBits-1:0] id, bit [RobIdBits-1:0] flush_id);
@@ -278,13 +284,14 @@ module tb_hlv_vpq;
       check(mispredict[t].valid == expect_report[t], $sformatf(
             "thread %0d report valid %0d, expected %0d", t, mispredict[t].valid, expect_report[t]));
       if (mispredict[t].valid && expect_report[t]) begin
-        check(mispredict[t].rob_id == expect_rob[t] && expect_idx[t][mispredict[t].vpq_idx],
+        check(mispredict[t].rob_id == expect_rob[t] && mispredict[t].vpq_idx == expect_idx[t],
               $sformatf(
-              "thread %0d report rob %0d idx %0d, expected rob %0d",
+              "thread %0d report rob %0d idx %0d, expected rob %0d idx %0d",
               t,
               mispredict[t].rob_id,
               mispredict[t].vpq_idx,
-              expect_rob[t]
+              expect_rob[t],
+              expect_idx[t]
               ));
         reports++;
       end
@@ -368,15 +375,28 @@ module tb_hlv_vpq;
       expect_report[t] = candidate_seen[t];
       expect_idx[t] = '0;
       if (candidate_seen[t]) begin
-        bit [RobIdBits-1:0] oldest;
-        oldest = candidate_rob[t][0];
+        int due;
+        bit unordered;
+        due = -1;
+        unordered = 1'b0;
         foreach (candidate_rob[t][i]) begin
-          if (rob_older(candidate_rob[t][i], oldest)) oldest = candidate_rob[t][i];
+          bit beaten;
+          beaten = 1'b0;
+          foreach (candidate_rob[t][j]) begin
+            if (rob_older(candidate_rob[t][j], candidate_rob[t][i])) beaten = 1'b1;
+            if (rob_unordered(candidate_rob[t][i], candidate_rob[t][j])) unordered = 1'b1;
+          end
+          if (!beaten && due < 0) due = i;
         end
-        expect_rob[t] = oldest;
-        foreach (candidate_rob[t][i]) begin
-          if (candidate_rob[t][i] == oldest) expect_idx[t][candidate_idx[t][i]] = 1'b1;
+
+        // Fall back to the lowest port when the ages form a circle
+        if (unordered) unordered_cycles++;
+        if (due < 0) begin
+          circular_cycles++;
+          due = 0;
         end
+        expect_rob[t] = candidate_rob[t][due];
+        expect_idx[t] = candidate_idx[t][due];
       end
     end
 
@@ -840,6 +860,70 @@ module tb_hlv_vpq;
     check(mispredict[1].valid && mispredict[1].rob_id == 9'd508, "oldest across 511 to 0");
   endtask
 
+  // Write back three consumed mispredicts of thread 0 and check the report of the due port
+  task automatic rank_three(bit [RobIdBits-1:0] rob[3], int idx[3], int due, string what);
+    for (int p = 0; p < NumWbPorts; p++) set_wb(p, 0, idx[p], rob[p], 1, 64'hf0 + 64'(p));
+    step();
+    check(
+        mispredict[0].valid && mispredict[0].rob_id == rob[due] &&
+          int'(mispredict[0].vpq_idx) == idx[due],
+        $sformatf(
+        "%s: report rob %03h idx %0d, expected rob %03h idx %0d",
+        what,
+        mispredict[0].rob_id,
+        mispredict[0].vpq_idx,
+        rob[due],
+        idx[due]
+        ));
+    check(!mispredict[1].valid, $sformatf("%s: thread 1 has no report", what));
+  endtask
+
+  // Directed: mispredicts that the age compare does not order
+  task automatic case_unordered_ranks();
+    int entry_3;
+    int entry_5;
+    int entry_7;
+    int entry_000;
+    int entry_0c8;
+    int orders[6][3];
+    case_name = "unordered ranks";
+    apply_reset(2);
+    admit(0, 9'h003, 5, 1, 64'hab);
+    admit(0, 9'h000, 1, 1, 64'hab);
+    admit(0, 9'h0c8, 1, 1, 64'hab);
+    entry_3   = find_entry(0, 9'h003);
+    entry_5   = find_entry(0, 9'h005);
+    entry_7   = find_entry(0, 9'h007);
+    entry_000 = find_entry(0, 9'h000);
+    entry_0c8 = find_entry(0, 9'h0c8);
+
+    // Rank 0x105 ahead of 0x003, with 0x005 unordered against it
+    rank_three('{9'h005, 9'h105, 9'h003}, '{entry_5, entry_5, entry_3}, 1, "005 105 003");
+    rank_three('{9'h003, 9'h005, 9'h105}, '{entry_3, entry_5, entry_5}, 2, "003 005 105");
+    rank_three('{9'h005, 9'h003, 9'h105}, '{entry_5, entry_3, entry_5}, 2, "005 003 105");
+
+    // Rank 0x005 first, since 0x007 is older than 0x105
+    rank_three('{9'h105, 9'h007, 9'h005}, '{entry_5, entry_7, entry_5}, 2, "105 007 005");
+
+    // Take the lowest port when 0x000, 0x0c8 and 0x190 form a circle
+    orders = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    foreach (orders[k]) begin
+      bit [RobIdBits-1:0] circle_rob[3];
+      int circle_idx[3];
+      bit [RobIdBits-1:0] rob[3];
+      int idx[3];
+      circle_rob = '{9'h000, 9'h0c8, 9'h190};
+      circle_idx = '{entry_000, entry_0c8, entry_000};
+      for (int p = 0; p < 3; p++) begin
+        rob[p] = circle_rob[orders[k][p]];
+        idx[p] = circle_idx[orders[k][p]];
+      end
+      rank_three(rob, idx, 0, $sformatf("circle %03h %03h %03h", rob[0], rob[1], rob[2]));
+    end
+    step();
+    check(!mispredict[0].valid, "no report after the last ranking");
+  endtask
+
   // Directed: reset in mid-traffic, then an admission in the first cycle
   task automatic case_reset();
     case_name = "reset";
@@ -925,16 +1009,35 @@ module tb_hlv_vpq;
         thread = 1'($urandom);
         idx = pick_held(thread, $urandom_range(9) != 0);
         kind = $urandom_range(99);
-        if (idx >= 0 && kind < 85) begin
+        if (idx >= 0 && kind < 80) begin
           bit consumed;
           bit [ValueBits-1:0] value;
           consumed = model[idx].predicted ? $urandom_range(9) < 7 : $urandom_range(19) == 0;
           value = $urandom_range(9) < 7 ? model[idx].predicted_value : {$urandom, $urandom};
           set_wb(p, thread, idx, model[idx].rob, consumed, value);
-        end else if (idx >= 0 && kind < 92) begin
+        end else if (idx >= 0 && kind < 86) begin
           set_wb(p, !thread, idx, model[idx].rob, 1'($urandom), {$urandom, $urandom});
+        end else if (idx >= 0 && kind < 93) begin
+          // Flip the wrap bit of a held entry or of a lower port's load, so the ids are unordered
+          bit [RobIdBits-1:0] rob;
+          rob = model[idx].rob;
+          for (int lower = 0; lower < p; lower++) begin
+            if (wb_stim[lower].valid && wb_stim[lower].thread == thread && 1'($urandom)) begin
+              idx = int'(wb_stim[lower].idx);
+              rob = wb_stim[lower].rob;
+            end
+          end
+          set_wb(p, thread, idx, rob ^ 9'h100, $urandom_range(3) != 0, {$urandom, $urandom});
         end else begin
-          set_wb(p, thread, $urandom_range(NumEntries - 1), near_rob(thread), 1'($urandom), {
+          // Place a far id 128 to 255 past a lower port's id, where three ids can form a circle
+          bit [RobIdBits-1:0] rob;
+          rob = 1'($urandom) ? near_rob(thread) : RobIdBits'($urandom);
+          for (int lower = 0; lower < p; lower++) begin
+            if (wb_stim[lower].valid && wb_stim[lower].thread == thread && 1'($urandom)) begin
+              rob = wb_stim[lower].rob + RobIdBits'($urandom_range(128, 255));
+            end
+          end
+          set_wb(p, thread, $urandom_range(NumEntries - 1), rob, $urandom_range(3) != 0, {
                  $urandom, $urandom});
         end
       end
@@ -988,6 +1091,8 @@ module tb_hlv_vpq;
   task automatic case_random();
     case_name = "random";
     apply_reset(2);
+    unordered_cycles = 0;
+    circular_cycles = 0;
     rob_tail[0] = 9'd400;
     rob_tail[1] = 9'd100;
     for (int c = 0; c < RandomCycles; c++) begin
@@ -995,12 +1100,16 @@ module tb_hlv_vpq;
       if (c % 5000 == 4999) begin
         $display("random: %0d cycles, %0d trained commits, %0d reports, %0d refusals", c + 1,
                  trained, reports, refused);
+        $display("random: %0d reports with an unordered pair, %0d with circular ages",
+                 unordered_cycles, circular_cycles);
       end
       if (c == RandomCycles / 2) begin
         apply_reset(2);
         rob_tail[0] = 9'd0;
       end
     end
+    check(unordered_cycles > 0 && circular_cycles > 0,
+          "random traffic must rank unordered and circular ages");
   endtask
 
   // Cycle watchdog
@@ -1020,6 +1129,7 @@ module tb_hlv_vpq;
       "flush same cycle": case_flush_same_cycle();
       "check failures": case_check_failures();
       "mispredicts": case_mispredicts();
+      "unordered ranks": case_unordered_ranks();
       "reset": case_reset();
       default: case_random();
     endcase
@@ -1036,6 +1146,7 @@ module tb_hlv_vpq;
     run_case("flush same cycle");
     run_case("check failures");
     run_case("mispredicts");
+    run_case("unordered ranks");
     run_case("reset");
     run_case("random");
     $display("%0d passed, %0d failed", passed, failed);
