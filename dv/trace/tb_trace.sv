@@ -203,6 +203,7 @@ module tb_trace;
   expected_rsp_t expected[4][NumLookupPorts];
   pending_wb_t wb_queue[$];
   hlv_mispredict_t mispredict_next[NumThreads];
+  hlv_mispredict_t mispredict_candidates[NumThreads][$];
   bit traffic_on = 1'b0;
   bit sampling = 1'b0;
   bit sampler_active = 1'b0;
@@ -348,6 +349,7 @@ module tb_trace;
       credit[thread] = 0;
       last_held_entry[thread] = 1'b0;
       mispredict_next[thread] = '0;
+      mispredict_candidates[thread].delete();
       for (int slot = 0; slot < RobSlots; slot++) rob[thread][slot].live = 1'b0;
     end
     foreach (held[entry]) held[entry] = 1'b0;
@@ -576,13 +578,39 @@ module tb_trace;
       rob[thread][slot].wb_cycle = cycle;
       if (cycle >= window_start && cycle < window_end) window_wb++;
       if (load.predicted && load.predicted_value != load.actual_value) begin
-        if (!mispredict_next[thread].valid || hlv_rob_older(
-                load.rob_id, mispredict_next[thread].rob_id
-            )) begin
-          mispredict_next[thread] = '{valid: 1'b1, rob_id: load.rob_id, vpq_idx: load.vpq_idx};
-        end
+        mispredict_candidates[thread].push_back('{
+            valid: 1'b1,
+            rob_id: load.rob_id,
+            vpq_idx: load.vpq_idx
+        });
       end
       port++;
+    end
+  endfunction
+
+  // Rank the mispredicts of the cycle that its flush leaves alive
+  function automatic void rank_mispredicts();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      hlv_mispredict_t alive[$];
+      bit found = 1'b0;
+      foreach (mispredict_candidates[thread][i]) begin
+        if (!flush_req[thread].valid ||
+            !hlv_rob_squashed(mispredict_candidates[thread][i].rob_id, flush_req[thread].rob_id)) begin
+          alive.push_back(mispredict_candidates[thread][i]);
+        end
+      end
+      mispredict_candidates[thread].delete();
+
+      // Take the lowest port that no other mispredict is older than, else the lowest port
+      if (alive.size() > 0) mispredict_next[thread] = alive[0];
+      foreach (alive[i]) begin
+        bit beaten = 1'b0;
+        foreach (alive[j]) if (hlv_rob_older(alive[j].rob_id, alive[i].rob_id)) beaten = 1'b1;
+        if (!beaten && !found) begin
+          mispredict_next[thread] = alive[i];
+          found = 1'b1;
+        end
+      end
     end
   endfunction
 
@@ -717,6 +745,7 @@ module tb_trace;
       for (int thread = 0; thread < NumThreads; thread++) begin
         if (flush_due(thread)) present_flush(thread);
       end
+      rank_mispredicts();
       present_commits();
       if ((in_flight[0] > 0 || in_flight[1] > 0) && cycle - last_progress > StallLimit) begin
         $fatal(1, "no load retired for %0d cycles", StallLimit);
