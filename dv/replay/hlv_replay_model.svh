@@ -41,6 +41,7 @@ class hlv_replay_model;
   } verdict_stage_t;
 
   typedef int unsigned index_queue_t[$];
+  typedef rob_id_t rob_queue_t[$];
 
   int unsigned index_bits;
   int unsigned entries;
@@ -80,6 +81,11 @@ class hlv_replay_model;
   rob_id_t barrier_rob[NumThreads];
   bit refetch_valid[NumThreads];
   rob_id_t refetch_rob[NumThreads];
+
+  // Ids that the barrier and refetch report may show. More than one only when the age
+  // compare leaves the oldest open, and the model then follows the design's choice.
+  rob_queue_t barrier_choices[NumThreads];
+  rob_queue_t refetch_choices[NumThreads];
 
   // Select stage 1, the first two ranges, and priority
   int unsigned range_count[NumThreads];
@@ -136,6 +142,8 @@ class hlv_replay_model;
       barrier_rob[t] = '0;
       refetch_valid[t] = 0;
       refetch_rob[t] = '0;
+      barrier_choices[t].delete();
+      refetch_choices[t].delete();
       range_count[t] = 0;
       for (int i = 0; i < NumCounters; i++) begin
         totals[t][i] = 0;
@@ -186,6 +194,47 @@ class hlv_replay_model;
 
   function bit older(rob_id_t a, rob_id_t b);
     return hlv_replay_older(a, b, index_bits);
+  endfunction
+
+  // Oldest of the ids of one cycle in port order, then the kept barrier if there is one.
+  // A candidate qualifies when no other is older, and the kept id counts as older than a
+  // raising id on its index with the other wrap bit. Several qualify only after a tie of
+  // the age compare, and none when the ids form a circle. Neither case has a stated
+  // pick, so every qualifying id, or every id of the circle, is a choice.
+  function void rank_oldest(rob_queue_t ids, bit has_kept, rob_id_t kept, output rob_queue_t choices);
+    rob_queue_t candidates;
+    bit is_kept[$];
+    choices.delete();
+    foreach (ids[i]) begin
+      candidates.push_back(ids[i]);
+      is_kept.push_back(0);
+    end
+    if (has_kept) begin
+      candidates.push_back(kept);
+      is_kept.push_back(1);
+    end
+
+    // Keep the candidates that nothing precedes
+    foreach (candidates[i]) begin
+      bit qualifies;
+      qualifies = 1;
+      foreach (candidates[j]) begin
+        bit kept_first;
+        kept_first = is_kept[j] && !is_kept[i] && rob_index(candidates[j]) == rob_index(candidates[i]) &&
+                     rob_wrap(candidates[j]) != rob_wrap(candidates[i]);
+        if (j != i && (older(candidates[j], candidates[i]) || kept_first)) qualifies = 0;
+      end
+      if (qualifies && !rob_listed(candidates[i], choices)) choices.push_back(candidates[i]);
+    end
+
+    // Take every candidate of a circle
+    if (choices.size() == 0)
+      foreach (candidates[i]) if (!rob_listed(candidates[i], choices)) choices.push_back(candidates[i]);
+  endfunction
+
+  function bit rob_listed(logic [RobIdBits-1:0] id, rob_queue_t set);
+    foreach (set[i]) if (set[i] === id) return 1;
+    return 0;
   endfunction
 
   function bit squashed(bit flush_valid, rob_id_t flush_rob, rob_id_t id);
@@ -297,6 +346,12 @@ class hlv_replay_model;
       text = {text, $sformatf("0x%0h", entry_rob(thread, set[j]))};
     end
     return {"{", text, "}"};
+  endfunction
+
+  // One id, or the ids that the age compare leaves open
+  function string choice_text(rob_queue_t set);
+    if (set.size() == 1) return $sformatf("0x%0h", set[0]);
+    return {"one of ", rob_set_text(set)};
   endfunction
 
   function string rob_set_text(rob_id_t set[$]);
@@ -434,17 +489,19 @@ class hlv_replay_model;
       if (out.credit[t] !== CreditBits'(credit_value(t)))
         mismatch($sformatf("credit_o[%0d]", t), $sformatf("%0d", credit_value(t)), $sformatf("%0d", out.credit[t]));
       if (out.barrier[t].valid !== barrier_valid[t] ||
-          (barrier_valid[t] && out.barrier[t].rob_id !== barrier_rob[t]))
+          (barrier_valid[t] && !rob_listed(out.barrier[t].rob_id, barrier_choices[t])))
         mismatch($sformatf("barrier_o[%0d]", t),
-                 barrier_valid[t] ? $sformatf("0x%0h", barrier_rob[t]) : "invalid",
+                 barrier_valid[t] ? choice_text(barrier_choices[t]) : "invalid",
                  out.barrier[t].valid === 1'b1 ? $sformatf("0x%0h", out.barrier[t].rob_id) :
                                                  $sformatf("valid %b", out.barrier[t].valid));
+      else if (barrier_valid[t]) barrier_rob[t] = out.barrier[t].rob_id;
       if (out.refetch[t].valid !== refetch_valid[t] ||
-          (refetch_valid[t] && out.refetch[t].rob_id !== refetch_rob[t]))
+          (refetch_valid[t] && !rob_listed(out.refetch[t].rob_id, refetch_choices[t])))
         mismatch($sformatf("refetch_o[%0d]", t),
-                 refetch_valid[t] ? $sformatf("0x%0h", refetch_rob[t]) : "invalid",
+                 refetch_valid[t] ? choice_text(refetch_choices[t]) : "invalid",
                  out.refetch[t].valid === 1'b1 ? $sformatf("0x%0h", out.refetch[t].rob_id) :
                                                  $sformatf("valid %b", out.refetch[t].valid));
+      else if (refetch_valid[t]) refetch_rob[t] = out.refetch[t].rob_id;
     end
 
     // Request slots
@@ -491,10 +548,8 @@ class hlv_replay_model;
     int unsigned events[NumThreads][NumCounters];
     logic [2*4-1:0] new_errors;
     verdict_stage_t next_stage[$];
-    bit raise_valid[NumThreads];
-    rob_id_t raise_rob[NumThreads];
-    bit next_refetch_valid[NumThreads];
-    rob_id_t next_refetch_rob[NumThreads];
+    rob_queue_t raise_ids[NumThreads];
+    rob_queue_t refetch_ids[NumThreads];
     int unsigned pending_before[NumThreads];
     bit shown[NumThreads][MaxEntries];
     int unsigned credit[NumThreads];
@@ -510,10 +565,8 @@ class hlv_replay_model;
       freed[t] = '0;
       granted_now[t] = '0;
       mispredicted[t] = '0;
-      raise_valid[t] = 0;
-      raise_rob[t] = '0;
-      next_refetch_valid[t] = 0;
-      next_refetch_rob[t] = '0;
+      raise_ids[t].delete();
+      refetch_ids[t].delete();
       credit[t] = credit_value(t);
       pending_before[t] = 0;
       for (int i = 0; i < NumCounters; i++) events[t][i] = 0;
@@ -651,14 +704,8 @@ class hlv_replay_model;
       stage.protocol_error = !valid_entry || !entry_predicted[verdict.thread][index];
       next_stage.push_back(stage);
       if (verdict.mispredict) begin
-        if (!raise_valid[verdict.thread] || older(rob_next(verdict.rob_id), raise_rob[verdict.thread]))
-          raise_rob[verdict.thread] = rob_next(verdict.rob_id);
-        raise_valid[verdict.thread] = 1;
-        if (!stage.found && !stage.had_token) begin
-          if (!next_refetch_valid[verdict.thread] || older(verdict.rob_id, next_refetch_rob[verdict.thread]))
-            next_refetch_rob[verdict.thread] = verdict.rob_id;
-          next_refetch_valid[verdict.thread] = 1;
-        end
+        raise_ids[verdict.thread].push_back(rob_next(verdict.rob_id));
+        if (!stage.found && !stage.had_token) refetch_ids[verdict.thread].push_back(verdict.rob_id);
       end
     end
 
@@ -844,13 +891,15 @@ class hlv_replay_model;
           in_match = 1;
       keep = barrier_valid[t] && !squashed(flush_valid[t], flush_rob[t], barrier_rob[t]) &&
              (pending_before[t] != 0 || in_match);
-      // A raising id on the kept index with the other wrap bit is not older, so the kept id
-      // stays. That tie occurs only with 256 in flight, where the kept id is the older one.
-      if (raise_valid[t]) begin
-        if (!keep || older(raise_rob[t], barrier_rob[t])) barrier_rob[t] = raise_rob[t];
+      // Rank the raising ids with the kept one
+      if (raise_ids[t].size() != 0) begin
+        rank_oldest(raise_ids[t], keep, barrier_rob[t], barrier_choices[t]);
+        barrier_rob[t] = barrier_choices[t][0];
         barrier_valid[t] = 1;
       end else begin
         barrier_valid[t] = keep;
+        barrier_choices[t].delete();
+        if (keep) barrier_choices[t].push_back(barrier_rob[t]);
       end
     end
 
@@ -859,8 +908,12 @@ class hlv_replay_model;
       range_count[t] = next_range_count[t];
       range_low[t] = next_range_low[t];
       range_high[t] = next_range_high[t];
-      refetch_valid[t] = next_refetch_valid[t];
-      refetch_rob[t] = next_refetch_rob[t];
+      refetch_valid[t] = refetch_ids[t].size() != 0;
+      refetch_choices[t].delete();
+      if (refetch_valid[t]) begin
+        rank_oldest(refetch_ids[t], 0, '0, refetch_choices[t]);
+        refetch_rob[t] = refetch_choices[t][0];
+      end
     end
     match_stage = next_stage;
     priority_thread = !priority_thread;

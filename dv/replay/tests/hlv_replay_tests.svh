@@ -9,6 +9,7 @@
 `include "hlv_replay_tests_findings.svh"
 `include "hlv_replay_tests_cover.svh"
 `include "hlv_replay_tests_tie.svh"
+`include "hlv_replay_tests_order.svh"
 
 // Start the directed test of that name and wait for its end; found is 0 for an
 // unknown name. Each test runs in a process of its own, because Verilator inlines a
@@ -85,6 +86,13 @@ task automatic run_directed(string name, output bit found);
     "flush_tie_full_window": ;
     "flush_tie_verdict_oldest": ;
     "verdict_other_wrap_had_token": ;
+    "unordered_refetch_pair": ;
+    "unordered_refetch_three": ;
+    "unordered_refetch_circle": ;
+    "unordered_barrier_kept": ;
+    "unordered_barrier_kept_circle": ;
+    "unordered_barrier_raising_tie": ;
+    "barrier_tie_three_raising": ;
     default: found = 0;
   endcase
   if (!found) return;
@@ -170,5 +178,12 @@ endtask
 `HLV_REPLAY_DIRECTED(flush_tie_full_window)
 `HLV_REPLAY_DIRECTED(flush_tie_verdict_oldest)
 `HLV_REPLAY_DIRECTED(verdict_other_wrap_had_token)
+`HLV_REPLAY_DIRECTED(unordered_refetch_pair)
+`HLV_REPLAY_DIRECTED(unordered_refetch_three)
+`HLV_REPLAY_DIRECTED(unordered_refetch_circle)
+`HLV_REPLAY_DIRECTED(unordered_barrier_kept)
+`HLV_REPLAY_DIRECTED(unordered_barrier_kept_circle)
+`HLV_REPLAY_DIRECTED(unordered_barrier_raising_tie)
+`HLV_REPLAY_DIRECTED(barrier_tie_three_raising)
 
 `undef HLV_REPLAY_DIRECTED

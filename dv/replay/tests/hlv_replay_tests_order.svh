@@ -1,0 +1,292 @@
+// Directed replay tests of ids that the age compare does not order
+
+function automatic string rob_list_text(int robs[$]);
+  string text = "";
+  foreach (robs[i]) begin
+    if (i != 0) text = {text, " "};
+    text = {text, $sformatf("0x%03h", robs[i])};
+  end
+  return {"{", text, "}"};
+endfunction
+
+function automatic bit rob_in_list(rob_id_t id, int robs[$]);
+  foreach (robs[i]) if (id == rob_id_t'(robs[i])) return 1;
+  return 0;
+endfunction
+
+// Check a valid refetch report or barrier whose id is one of a set, and return the id
+function automatic int expect_refetch_among(bit thread, int robs[$], string what);
+  check(seen.refetch[thread].valid && rob_in_list(seen.refetch[thread].rob_id, robs), $sformatf(
+        "%s: refetch T%0d valid %0b ROB 0x%03h, expected one of %s", what, thread,
+        seen.refetch[thread].valid, seen.refetch[thread].rob_id, rob_list_text(robs)));
+  return int'(seen.refetch[thread].rob_id);
+endfunction
+
+function automatic int expect_barrier_among(bit thread, int robs[$], string what);
+  check(seen.barrier[thread].valid && rob_in_list(seen.barrier[thread].rob_id, robs), $sformatf(
+        "%s: barrier T%0d valid %0b ROB 0x%03h, expected one of %s", what, thread,
+        seen.barrier[thread].valid, seen.barrier[thread].rob_id, rob_list_text(robs)));
+  return int'(seen.barrier[thread].rob_id);
+endfunction
+
+// Ids one past each load, the barrier a set of mispredicts may raise
+function automatic void ids_after(int robs[$], output int after[$]);
+  after.delete();
+  foreach (robs[i]) after.push_back((robs[i] + 1) & 'h1ff);
+endfunction
+
+// Mispredicts of entries that never had a token, on ports in list order. Every one gives a
+// refetch report and raises the barrier, and the report may name any id of oldest.
+task automatic refetch_round(bit thread, int robs[$], int oldest[$], string what);
+  int barriers[$];
+  int refetch_rob;
+  int barrier_rob;
+  ids_after(oldest, barriers);
+  $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d", what, thread,
+           rob_list_text(robs), now);
+  foreach (robs[i]) put_verdict(thread, robs[i], 1);
+  advance();
+  expect_refetch(thread, 0, 0, {what, ", verdict cycle"});
+  expect_barrier(thread, 0, 0, {what, ", verdict cycle"});
+
+  // The report and the barrier of v+1
+  advance();
+  refetch_rob = expect_refetch_among(thread, oldest, {what, ", v+1"});
+  barrier_rob = expect_barrier_among(thread, barriers, {what, ", v+1"});
+  $display("directed: %s, refetch 0x%03h and barrier 0x%03h", what, refetch_rob, barrier_rob);
+
+  // The barrier stays while the verdicts are in their match cycle
+  advance();
+  expect_refetch(thread, 0, 0, {what, ", v+2, one cycle only"});
+  check(seen.barrier[thread].valid && int'(seen.barrier[thread].rob_id) == barrier_rob, $sformatf(
+        "%s, v+2: barrier T%0d valid %0b ROB 0x%03h, expected the kept 0x%03h", what, thread,
+        seen.barrier[thread].valid, seen.barrier[thread].rob_id, barrier_rob));
+  advance();
+  expect_barrier(thread, 0, 0, {what, ", v+3, nothing pending"});
+endtask
+
+// Two mispredicts on one index with the other wrap bit, which neither compare orders
+task automatic test_unordered_refetch_pair();
+  int pair[$];
+  start_test("unordered_refetch_pair");
+
+  // Lower port first, then higher port first
+  pair = '{'h005, 'h105};
+  refetch_round(0, pair, pair, "0x005 and 0x105");
+  pair = '{'h105, 'h005};
+  refetch_round(0, pair, pair, "0x105 and 0x005");
+
+  // Thread 1, with barrier ids that carry into the wrap bit
+  pair = '{'h1ff, 'h0ff};
+  refetch_round(1, pair, pair, "0x1ff and 0x0ff");
+  expect_barrier(0, 0, 0, "thread 0 after the thread 1 pair");
+
+  // Every verdict is a protocol error, and each pair gives one report
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 2, "one report per pair");
+  expect_counter(1, CntRefetch, 1, "one report per pair");
+  expect_counter(0, CntErrors, 4, "two ERR_VERDICT a pair");
+  expect_counter(1, CntErrors, 2, "two ERR_VERDICT a pair");
+  expect_counter(0, CntBarrier, 4, "two barrier cycles a pair");
+  expect_register(RegErrors, error_bit(0, KindVerdict) | error_bit(1, KindVerdict), "ERR_VERDICT");
+  finish_test("unordered_refetch_pair");
+endtask
+
+// Three mispredicts of which one pair ties. One id has no older id among the three.
+task automatic test_unordered_refetch_three();
+  int robs[$];
+  start_test("unordered_refetch_three");
+
+  // 0x005 is older than 0x007, which is older than 0x105
+  robs = '{'h105, 'h005, 'h007};
+  refetch_round(0, robs, '{'h005}, "0x105, 0x005, 0x007");
+  robs = '{'h007, 'h105, 'h005};
+  refetch_round(0, robs, '{'h005}, "0x007, 0x105, 0x005");
+  robs = '{'h005, 'h007, 'h105};
+  refetch_round(0, robs, '{'h005}, "0x005, 0x007, 0x105");
+
+  // 0x105 is older than 0x003, which is older than 0x005
+  robs = '{'h005, 'h105, 'h003};
+  refetch_round(0, robs, '{'h105}, "0x005, 0x105, 0x003");
+  robs = '{'h003, 'h005, 'h105};
+  refetch_round(0, robs, '{'h105}, "0x003, 0x005, 0x105");
+  robs = '{'h105, 'h003, 'h005};
+  refetch_round(0, robs, '{'h105}, "0x105, 0x003, 0x005");
+
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
+  expect_counter(0, CntErrors, 18, "three ERR_VERDICT a cycle");
+  finish_test("unordered_refetch_three");
+endtask
+
+// Three mispredicts whose ids compare in a circle, so every one has an older one
+task automatic test_unordered_refetch_circle();
+  int robs[$];
+  start_test("unordered_refetch_circle");
+
+  // 0x010 before 0x0d8 before 0x1a0 before 0x010, in each rotation. No id or id after
+  // it is zero, so a report or barrier of zero is never taken for a pick.
+  robs = '{'h010, 'h0d8, 'h1a0};
+  refetch_round(0, robs, robs, "0x010, 0x0d8, 0x1a0");
+  robs = '{'h0d8, 'h1a0, 'h010};
+  refetch_round(0, robs, robs, "0x0d8, 0x1a0, 0x010");
+  robs = '{'h1a0, 'h010, 'h0d8};
+  refetch_round(0, robs, robs, "0x1a0, 0x010, 0x0d8");
+  robs = '{'h0d8, 'h010, 'h1a0};
+  refetch_round(1, robs, robs, "0x0d8, 0x010, 0x1a0");
+
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 3, "one report per cycle of verdicts");
+  expect_counter(1, CntRefetch, 1, "one report per cycle of verdicts");
+  expect_counter(0, CntErrors, 9, "three ERR_VERDICT a cycle");
+  finish_test("unordered_refetch_circle");
+endtask
+
+// A barrier kept from one cycle of mispredicts meets the next cycle's raising ids
+task automatic kept_round(int robs[$], int barriers[$], int refetches[$], string what);
+  localparam int First = 'h010;
+  int barrier_rob;
+  int refetch_rob;
+  $display("directed: %s, kept barrier 0x%03h, then mispredicts %s at cycle %0d", what,
+           First + 1, rob_list_text(robs), now);
+  put_verdict(0, First, 1);
+  advance();
+  foreach (robs[i]) put_verdict(0, robs[i], 1);
+  advance();
+  expect_barrier(0, 1, First, {what, ", barrier of the first mispredict"});
+  expect_refetch(0, 1, First, {what, ", report of the first mispredict"});
+
+  // Rank the raising ids with the kept one
+  advance();
+  barrier_rob = expect_barrier_among(0, barriers, {what, ", barrier after the second cycle"});
+  refetch_rob = expect_refetch_among(0, refetches, {what, ", report of the second cycle"});
+  $display("directed: %s, barrier 0x%03h and refetch 0x%03h", what, barrier_rob, refetch_rob);
+  advance();
+  check(seen.barrier[0].valid && int'(seen.barrier[0].rob_id) == barrier_rob, $sformatf(
+        "%s, match cycle of the second: barrier valid %0b ROB 0x%03h, expected 0x%03h", what,
+        seen.barrier[0].valid, seen.barrier[0].rob_id, barrier_rob));
+  advance();
+  expect_barrier(0, 0, 0, {what, ", nothing pending"});
+endtask
+
+task automatic test_unordered_barrier_kept();
+  start_test("unordered_barrier_kept");
+
+  // 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011.
+  kept_round('{'h110, 'h108}, '{'h011}, '{'h108}, "kept, 0x110 and 0x108");
+  kept_round('{'h108, 'h110}, '{'h011}, '{'h108}, "kept, 0x108 and 0x110");
+
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 4, "two reports per round");
+  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  finish_test("unordered_barrier_kept");
+endtask
+
+// 0x00f is older than the kept 0x011, which ranks before 0x111, and 0x111 is older than
+// 0x00f: a circle, so the barrier may take any of the three
+task automatic test_unordered_barrier_kept_circle();
+  start_test("unordered_barrier_kept_circle");
+  kept_round('{'h110, 'h00e}, '{'h011, 'h111, 'h00f}, '{'h110}, "kept, 0x110 and 0x00e");
+  kept_round('{'h00e, 'h110}, '{'h011, 'h111, 'h00f}, '{'h110}, "kept, 0x00e and 0x110");
+
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 4, "two reports per round");
+  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  finish_test("unordered_barrier_kept_circle");
+endtask
+
+// Two raising ids tie, and the kept barrier lies between them: 0x1a1 is older than the
+// kept 0x011, and 0x011 than 0x0a1
+task automatic test_unordered_barrier_raising_tie();
+  start_test("unordered_barrier_raising_tie");
+  kept_round('{'h1a0, 'h0a0}, '{'h1a1}, '{'h0a0, 'h1a0}, "kept, 0x1a0 and 0x0a0");
+  kept_round('{'h0a0, 'h1a0}, '{'h1a1}, '{'h0a0, 'h1a0}, "kept, 0x0a0 and 0x1a0");
+
+  advance_idle(2);
+  expect_counter(0, CntRefetch, 4, "two reports per round");
+  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  finish_test("unordered_barrier_raising_tie");
+endtask
+
+// Three loads of a full window mispredict while the barrier stands at the oldest. The
+// youngest raises 0x101, which ties with the kept 0x001, and the other two lie between.
+task automatic test_barrier_tie_three_raising();
+  localparam int Load = 'h000;
+  localparam int KeptBarrier = 'h001;
+  localparam int Middle = 'h080;
+  localparam int MiddleConsumer = 'h081;
+  localparam int Late = 'h0c0;
+  localparam int Youngest = 'h100;
+  localparam int LoadRegister = 1;
+  localparam int MiddleRegister = 10;
+  int unsigned accepted_all;
+  start_test("barrier_tie_three_raising");
+
+  // Load L and consumers 1 to 3, all issued, then mispredict L
+  put_dispatch(0, Load, LoadRegister, 1);
+  for (int rob = 1; rob <= 3; rob++) put_dispatch(0, rob, LoadRegister + rob, 0, LoadRegister);
+  advance();
+  issue_all(0, '{0, 1, 2, 3});
+  put_verdict(0, Load, 1);
+  advance();
+  advance();
+  expect_barrier_id(KeptBarrier, "v+1 of L");
+  advance();
+
+  // Fill the window behind the committed L while every request is refused
+  $display("directed barrier_tie_three_raising: filling the window from cycle %0d", now);
+  for (int rob = 4; rob <= Youngest; rob++) begin
+    case (rob)
+      Middle: put_dispatch(0, rob, MiddleRegister, 1);
+      MiddleConsumer: put_dispatch(0, rob, MiddleRegister + 1, 0, MiddleRegister);
+      Late: put_dispatch(0, rob, MiddleRegister + 2, 1);
+      Youngest: put_dispatch(0, rob, MiddleRegister + 3, 1);
+      default: put_dispatch(0, rob, -1);
+    endcase
+    if (dispatch_used == NumDispatch || rob == Youngest) advance();
+  end
+  put_issue(0, Middle);
+  put_issue(0, Late);
+  put_issue(0, Youngest);
+  advance();
+  put_issue(0, MiddleConsumer);
+  advance();
+  expect_barrier_id(KeptBarrier, "window full");
+  expect_credit(0, 13, "three tokens live");
+  check(model.pending_count(0) == 3, "consumers of L not pending before the three mispredicts");
+
+  // Mispredict the three loads in one cycle, the tying id on the lowest port
+  $display("directed barrier_tie_three_raising: mispredicts of 0x%03h, 0x%03h and 0x%03h at cycle %0d",
+           Youngest, Middle, Late, now);
+  put_verdict(0, Youngest, 1);
+  put_verdict(0, Middle, 1);
+  put_verdict(0, Late, 1);
+  advance();
+  expect_barrier_id(KeptBarrier, "verdict cycle");
+  advance();
+  expect_barrier_id(KeptBarrier, "v+1, kept 0x001 before 0x081, 0x0c1 and 0x101");
+  advance();
+  expect_barrier_id(KeptBarrier, "v+2");
+  expect_credit(0, 16, "three tokens freed by the match");
+  check(model.is_pending(0, MiddleConsumer), "consumer of the middle load not pending after its match");
+  expect_refetch(0, 0, 0, "loads with tokens");
+
+  // Accept the four pending entries when they are shown
+  accepted_all = 0;
+  for (int i = 0; i < 8 && accepted_all == 0; i++) begin
+    put_accept(0, '{1, 2, 3, MiddleConsumer});
+    advance();
+    expect_barrier_id(KeptBarrier, $sformatf("acceptance attempt %0d", i + 1));
+    if (model.pending_count(0) == 0) accepted_all = now;
+  end
+  check(accepted_all != 0, "pending entries not all accepted in eight cycles");
+  advance();
+  advance();
+  expect_barrier(0, 0, 0, "two cycles after the last acceptance");
+  for (int rob = 1; rob <= 3; rob++) expect_accepted_once(0, rob, "consumer of L");
+  expect_accepted_once(0, MiddleConsumer, "consumer of the middle load");
+  expect_counter(0, CntMispredicted, 4, "L and the three loads");
+  expect_counter(0, CntAccepted, 4, "every pending entry replayed once");
+  expect_register(RegErrors, 0, "no protocol error");
+  finish_test("barrier_tie_three_raising");
+endtask
