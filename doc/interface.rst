@@ -1328,6 +1328,13 @@ computed at the end of each cycle *c*:
   thread has 256 instructions in flight, the barrier stands at the oldest
   and the youngest mispredicts. The kept id is then the older one and
   stays, because a raising id lies one past a load in flight.
+- The age compare is transitive only over ids within one span of 256
+  consecutive ids. Verdicts of loads outside the window, which are
+  protocol errors, can therefore leave no id, or several, that no other of
+  these ids is older than, with the kept id older than a raising id of its
+  index. The barrier then takes the id of the lowest verdict port among
+  those that qualify, or of the lowest verdict port if none qualifies. The
+  kept id ranks after the three ports.
 
 The barrier is therefore up in *v* + 1 for a mispredict in *v*, and stays
 up while anything of its thread is pending. Every pending entry is at or
@@ -1342,7 +1349,8 @@ outcome table, and that the flush of *v* does not squash. Such a verdict found
 no live token, and its entry is not valid, has another wrap bit or has never
 had a token. The core flushes everything younger than that load, as it would
 without the engine (rule C10). A flush in *v* + 1 does not withdraw the
-report.
+report. When the verdicts' ids do not lie within one span of 256
+consecutive ids, the oldest is chosen by the rule of the barrier.
 
 Replay requests
 ---------------

@@ -99,19 +99,34 @@ module hlv_replay_verdict
     return flush.valid && hlv_replay_squashed(rob_id, flush.rob_id, IndexBits);
   endfunction
 
-  // Pick the oldest candidate, the lowest one among equal ids
-  function automatic logic [NumCandidates-1:0] oldest_onehot(logic [NumCandidates-1:0] candidate,
-                                                             rob_id_t [NumCandidates-1:0] rob_id);
-    logic [NumCandidates-1:0] pick;
+  // Find the candidates that no other candidate is older than
+  function automatic logic [NumCandidates-1:0] oldest_qualify(logic [NumCandidates-1:0] candidate,
+                                                              rob_id_t [NumCandidates-1:0] rob_id);
+    logic [NumCandidates-1:0] qualify;
     for (int unsigned i = 0; i < NumCandidates; i++) begin
-      pick[i] = candidate[i];
+      qualify[i] = candidate[i];
       for (int unsigned other = 0; other < NumCandidates; other++) begin
-        if (other < i) begin
-          pick[i] &= !candidate[other] || hlv_replay_older(rob_id[i], rob_id[other], IndexBits);
-        end else if (other > i) begin
-          pick[i] &= !candidate[other] || !hlv_replay_older(rob_id[other], rob_id[i], IndexBits);
+        if (other != i) begin
+          qualify[i] &= !candidate[other] || !hlv_replay_older(rob_id[other], rob_id[i], IndexBits);
         end
       end
+    end
+    return qualify;
+  endfunction
+
+  // Pick the lowest qualifying candidate. ROB age orders only ids within 256 of each other,
+  // so the ids of verdicts outside the window can each have an older one. The lowest
+  // candidate is picked then, because a pick must never be empty.
+  function automatic logic [NumCandidates-1:0] lowest_onehot(logic [NumCandidates-1:0] candidate,
+                                                             logic [NumCandidates-1:0] qualify);
+    logic [NumCandidates-1:0] eligible;
+    logic [NumCandidates-1:0] pick;
+    logic taken;
+    eligible = |qualify ? qualify : candidate;
+    taken = 1'b0;
+    for (int unsigned i = 0; i < NumCandidates; i++) begin
+      pick[i] = eligible[i] && !taken;
+      taken |= eligible[i];
     end
     return pick;
   endfunction
@@ -263,12 +278,18 @@ module hlv_replay_verdict
   logic [NumThreads-1:0] barrier_keep;
   hlv_replay_rob_t [NumThreads-1:0] barrier_d;
   hlv_replay_rob_t [NumThreads-1:0] refetch_d;
+  logic [NumThreads-1:0][NumCandidates-1:0] barrier_candidate;
+  logic [NumThreads-1:0][NumCandidates-1:0] barrier_qualify;
+  logic [NumThreads-1:0][NumCandidates-1:0] barrier_pick;
+  logic [NumThreads-1:0][NumCandidates-1:0] report_candidate;
+  logic [NumThreads-1:0][NumCandidates-1:0] report_qualify;
+  logic [NumThreads-1:0][NumCandidates-1:0] report_pick;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       logic [NumCandidates-1:0] raise;
+      logic [NumCandidates-1:0] behind;
       logic [NumCandidates-1:0] refetch;
-      logic [NumCandidates-1:0] pick;
       rob_id_t [NumCandidates-1:0] rob_id;
       rob_id_t [NumCandidates-1:0] raise_id;
 
@@ -297,16 +318,23 @@ module hlv_replay_verdict
       // Let the kept barrier win a tie of index. With a full window the barrier can stand at
       // the oldest entry while the youngest load mispredicts, and that load's next id then has
       // the barrier's index with the other wrap bit, which the age compare orders neither way.
-      // The kept id is the older one, because a new id lies one past a load in flight.
+      // The kept id is the older one, because a new id lies one past a load in flight. The
+      // tied id stays a candidate, because with a faulty core it can be older than a third id.
+      behind = '0;
       for (int unsigned port = 0; port < NumVerdict; port++) begin
-        raise[port] &= !(barrier_keep[thread] &&
-            (raise_id[port] & IndexMask) == (barrier_q[thread].rob_id & IndexMask));
+        behind[port] = barrier_keep[thread] &&
+            (raise_id[port] & IndexMask) == (barrier_q[thread].rob_id & IndexMask);
       end
 
-      pick = oldest_onehot(raise, raise_id);
-      barrier_d[thread] = '{valid: |raise, rob_id: select_id(pick, raise_id)};
-      pick = oldest_onehot(refetch, rob_id);
-      refetch_d[thread] = '{valid: |refetch, rob_id: select_id(pick, rob_id)};
+      barrier_candidate[thread] = raise;
+      barrier_qualify[thread] = oldest_qualify(raise, raise_id) & ~behind;
+      barrier_pick[thread] = lowest_onehot(raise, barrier_qualify[thread]);
+      barrier_d[thread] = '{valid: |raise, rob_id: select_id(barrier_pick[thread], raise_id)};
+
+      report_candidate[thread] = refetch;
+      report_qualify[thread] = oldest_qualify(refetch, rob_id);
+      report_pick[thread] = lowest_onehot(refetch, report_qualify[thread]);
+      refetch_d[thread] = '{valid: |refetch, rob_id: select_id(report_pick[thread], rob_id)};
     end
   end
 
@@ -361,14 +389,25 @@ module hlv_replay_verdict
             free_o[port].token == free_o[other].token));
     end
 
-    // A mispredict raises its thread's barrier to the next id or older in the next cycle
+    // A mispredict raises its thread's barrier in the next cycle, to the next id or older
+    // unless every raising id had an older one
     for (genvar thread = 0; thread < NumThreads; thread++) begin : g_raise
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           verdict_take[port] && verdict_i[port].mispredict &&
           verdict_i[port].thread == 1'(thread) |=>
-          barrier_q[thread].valid &&
+          barrier_q[thread].valid);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          verdict_take[port] && verdict_i[port].mispredict &&
+          verdict_i[port].thread == 1'(thread) && |barrier_qualify[thread] |=>
           !hlv_replay_older(next_id($past(verdict_i[port].rob_id)), barrier_q[thread].rob_id,
                             IndexBits));
+
+      // No refetch candidate is older than the report, unless every one had an older one
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          refetch_candidate[port] && verdict_i[port].thread == 1'(thread) &&
+          |report_qualify[thread] |=>
+          refetch_q[thread].valid &&
+          !hlv_replay_older($past(verdict_i[port].rob_id), refetch_q[thread].rob_id, IndexBits));
     end
   end
 
@@ -377,18 +416,51 @@ module hlv_replay_verdict
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (match_o[thread] & ~live_i[thread]) == '0);
 
-    // A refetch report lies under its own thread's barrier
+    // A refetch report lies under its own thread's barrier, unless every raising id had an
+    // older one
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        refetch_q[thread].valid |-> barrier_q[thread].valid &&
+        refetch_q[thread].valid |-> barrier_q[thread].valid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        refetch_q[thread].valid && $past(|barrier_qualify[thread]) |->
         !hlv_replay_older(next_id(refetch_q[thread].rob_id), barrier_q[thread].rob_id, IndexBits));
+
+    // Each pick takes exactly one candidate when there is one
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $onehot0(barrier_pick[thread]) &&
+        (barrier_pick[thread] & ~barrier_candidate[thread]) == '0 &&
+        |barrier_pick[thread] == |barrier_candidate[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $onehot0(report_pick[thread]) &&
+        (report_pick[thread] & ~report_candidate[thread]) == '0 &&
+        |report_pick[thread] == |report_candidate[thread]);
+
+    // The lowest qualifying candidate is picked, or the lowest candidate if none qualifies
+    for (genvar i = 0; i < NumCandidates; i++) begin : g_candidate
+      localparam logic [NumCandidates-1:0] Lower = NumCandidates'((1 << i) - 1);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          barrier_qualify[thread][i] && !(|(barrier_qualify[thread] & Lower)) |->
+          barrier_pick[thread][i]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(|barrier_qualify[thread]) && barrier_candidate[thread][i] &&
+          !(|(barrier_candidate[thread] & Lower)) |->
+          barrier_pick[thread][i]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          report_qualify[thread][i] && !(|(report_qualify[thread] & Lower)) |->
+          report_pick[thread][i]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(|report_qualify[thread]) && report_candidate[thread][i] &&
+          !(|(report_candidate[thread] & Lower)) |->
+          report_pick[thread][i]);
+    end
 
     // The barrier stays while anything of its thread is pending
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         any_pending[thread] |-> barrier_q[thread].valid);
 
-    // The barrier only moves to an older id, unless a flush squashes it
+    // The barrier only moves to an older id, unless a flush squashes it or every raising id
+    // had an older one
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        barrier_keep[thread] |=>
+        barrier_keep[thread] && |barrier_qualify[thread] |=>
         !hlv_replay_older($past(barrier_q[thread].rob_id), barrier_q[thread].rob_id, IndexBits));
 
     // Outputs idle at zero
