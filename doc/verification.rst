@@ -118,17 +118,18 @@ is listed in ``dv/trace/known_issues.list``.
        frees only the youngest entry, which its refetch gets back. A flush
        from 0x100 squashes nothing, so 0x000 and every other load commit
        with no protocol error and train
-   * - ``mispredict_wrap_tie``
-     - Thread 0 looks up three predicted loads (ROB ids 0x003, 0x005 and
-       0x007) in one cycle and then writes back three consumed wrong values
-       in one cycle. A writeback with ROB id 0x105 names the entry of 0x005,
-       so it fails its check, and the age compare orders it neither way with
-       0x005. The report of the next cycle must name the lowest port that no
-       other mispredict of the cycle is older than: 0x105 for 0x005, 0x105
-       and 0x003 on ports 0 to 2 (case A), and 0x005 for 0x105, 0x005 and
-       0x007 (case B). Three ordered ids and the tie of 0x105 and 0x005 alone
-       come first. The block gives no report in cases A and B, so the test is
-       a known issue
+   * - ``mispredict_wrap_tie``, ``mispredict_wrap_tie_orders``,
+       ``mispredict_wrap_tie_between``, ``mispredict_age_cycle``
+     - Thread 0 looks up predicted loads and then writes back three consumed
+       wrong values in one cycle, one of them with a ROB id that names
+       another load's entry, so it fails its check. The report of the next
+       cycle must follow the ranking of the interface specification when the
+       age compare does not order the ids. 0x105 (entry of 0x005) beside
+       0x005 and 0x003 must give 0x105 in every port order, and 0x105, 0x007
+       and 0x005 on ports 0 to 2 must give 0x005. Loads 0x000 and 0x0c8 with
+       0x190 (entry of 0x090), whose ages compare in a circle, must give the
+       lowest port in every order. The last three tests also check that
+       each failing writeback counts one ``DROP_PROTOCOL``
    * - ``regs_reset_access``
      - Reset values, access types, byte strobes and every PSLVERR case,
        through the offsets of ``sw/hlv_regs.h``
