@@ -353,6 +353,8 @@ dict for {group members} $group_keys {
   } else {
     set time [expr {($low + $high) / 2.0}]
     incr conflicts
+    puts [format "budget: no common time for %s and %d more, %.0f to %.0f ps" \
+              [lindex $members 0] [expr {[llength $members] - 1}] $low $high]
   }
   foreach key $members {
     dict set key_time $key [expr {int(round($time))}]
