@@ -82,11 +82,6 @@ class hlv_replay_model;
   bit refetch_valid[NumThreads];
   rob_id_t refetch_rob[NumThreads];
 
-  // Ids that the barrier and refetch report may show. More than one only when the age
-  // compare leaves the oldest open, and the model then follows the design's choice.
-  rob_queue_t barrier_choices[NumThreads];
-  rob_queue_t refetch_choices[NumThreads];
-
   // Select stage 1, the first two ranges, and priority
   int unsigned range_count[NumThreads];
   int unsigned range_low[NumThreads][2];
@@ -142,8 +137,6 @@ class hlv_replay_model;
       barrier_rob[t] = '0;
       refetch_valid[t] = 0;
       refetch_rob[t] = '0;
-      barrier_choices[t].delete();
-      refetch_choices[t].delete();
       range_count[t] = 0;
       for (int i = 0; i < NumCounters; i++) begin
         totals[t][i] = 0;
@@ -196,15 +189,14 @@ class hlv_replay_model;
     return hlv_replay_older(a, b, index_bits);
   endfunction
 
-  // Oldest of the ids of one cycle in port order, then the kept barrier if there is one.
-  // A candidate qualifies when no other is older, and the kept id counts as older than a
-  // raising id on its index with the other wrap bit. Several qualify only after a tie of
-  // the age compare, and none when the ids form a circle. Neither case has a stated
-  // pick, so every qualifying id, or every id of the circle, is a choice.
-  function void rank_oldest(rob_queue_t ids, bit has_kept, rob_id_t kept, output rob_queue_t choices);
+  // Oldest of the ids of one cycle, given in verdict port order, with the kept barrier
+  // ranking after the ports. A candidate qualifies when no other is older, and the kept id
+  // counts as older than a raising id on its index with the other wrap bit. Ids outside one
+  // span of 256 can leave several qualifying, or none in a circle. The lowest qualifying
+  // port is then taken, or the lowest port if none qualifies.
+  function rob_id_t rank_oldest(rob_queue_t ids, bit has_kept, rob_id_t kept);
     rob_queue_t candidates;
     bit is_kept[$];
-    choices.delete();
     foreach (ids[i]) begin
       candidates.push_back(ids[i]);
       is_kept.push_back(0);
@@ -214,7 +206,7 @@ class hlv_replay_model;
       is_kept.push_back(1);
     end
 
-    // Keep the candidates that nothing precedes
+    // Take the first candidate that nothing precedes
     foreach (candidates[i]) begin
       bit qualifies;
       qualifies = 1;
@@ -224,17 +216,11 @@ class hlv_replay_model;
                      rob_wrap(candidates[j]) != rob_wrap(candidates[i]);
         if (j != i && (older(candidates[j], candidates[i]) || kept_first)) qualifies = 0;
       end
-      if (qualifies && !rob_listed(candidates[i], choices)) choices.push_back(candidates[i]);
+      if (qualifies) return candidates[i];
     end
 
-    // Take every candidate of a circle
-    if (choices.size() == 0)
-      foreach (candidates[i]) if (!rob_listed(candidates[i], choices)) choices.push_back(candidates[i]);
-  endfunction
-
-  function bit rob_listed(logic [RobIdBits-1:0] id, rob_queue_t set);
-    foreach (set[i]) if (set[i] === id) return 1;
-    return 0;
+    // Fall back to the lowest port in a circle
+    return candidates[0];
   endfunction
 
   function bit squashed(bit flush_valid, rob_id_t flush_rob, rob_id_t id);
@@ -346,12 +332,6 @@ class hlv_replay_model;
       text = {text, $sformatf("0x%0h", entry_rob(thread, set[j]))};
     end
     return {"{", text, "}"};
-  endfunction
-
-  // One id, or the ids that the age compare leaves open
-  function string choice_text(rob_queue_t set);
-    if (set.size() == 1) return $sformatf("0x%0h", set[0]);
-    return {"one of ", rob_set_text(set)};
   endfunction
 
   function string rob_set_text(rob_id_t set[$]);
@@ -489,19 +469,17 @@ class hlv_replay_model;
       if (out.credit[t] !== CreditBits'(credit_value(t)))
         mismatch($sformatf("credit_o[%0d]", t), $sformatf("%0d", credit_value(t)), $sformatf("%0d", out.credit[t]));
       if (out.barrier[t].valid !== barrier_valid[t] ||
-          (barrier_valid[t] && !rob_listed(out.barrier[t].rob_id, barrier_choices[t])))
+          (barrier_valid[t] && out.barrier[t].rob_id !== barrier_rob[t]))
         mismatch($sformatf("barrier_o[%0d]", t),
-                 barrier_valid[t] ? choice_text(barrier_choices[t]) : "invalid",
+                 barrier_valid[t] ? $sformatf("0x%0h", barrier_rob[t]) : "invalid",
                  out.barrier[t].valid === 1'b1 ? $sformatf("0x%0h", out.barrier[t].rob_id) :
                                                  $sformatf("valid %b", out.barrier[t].valid));
-      else if (barrier_valid[t]) barrier_rob[t] = out.barrier[t].rob_id;
       if (out.refetch[t].valid !== refetch_valid[t] ||
-          (refetch_valid[t] && !rob_listed(out.refetch[t].rob_id, refetch_choices[t])))
+          (refetch_valid[t] && out.refetch[t].rob_id !== refetch_rob[t]))
         mismatch($sformatf("refetch_o[%0d]", t),
-                 refetch_valid[t] ? choice_text(refetch_choices[t]) : "invalid",
+                 refetch_valid[t] ? $sformatf("0x%0h", refetch_rob[t]) : "invalid",
                  out.refetch[t].valid === 1'b1 ? $sformatf("0x%0h", out.refetch[t].rob_id) :
                                                  $sformatf("valid %b", out.refetch[t].valid));
-      else if (refetch_valid[t]) refetch_rob[t] = out.refetch[t].rob_id;
     end
 
     // Request slots
@@ -893,13 +871,10 @@ class hlv_replay_model;
              (pending_before[t] != 0 || in_match);
       // Rank the raising ids with the kept one
       if (raise_ids[t].size() != 0) begin
-        rank_oldest(raise_ids[t], keep, barrier_rob[t], barrier_choices[t]);
-        barrier_rob[t] = barrier_choices[t][0];
+        barrier_rob[t] = rank_oldest(raise_ids[t], keep, barrier_rob[t]);
         barrier_valid[t] = 1;
       end else begin
         barrier_valid[t] = keep;
-        barrier_choices[t].delete();
-        if (keep) barrier_choices[t].push_back(barrier_rob[t]);
       end
     end
 
@@ -909,11 +884,7 @@ class hlv_replay_model;
       range_low[t] = next_range_low[t];
       range_high[t] = next_range_high[t];
       refetch_valid[t] = refetch_ids[t].size() != 0;
-      refetch_choices[t].delete();
-      if (refetch_valid[t]) begin
-        rank_oldest(refetch_ids[t], 0, '0, refetch_choices[t]);
-        refetch_rob[t] = refetch_choices[t][0];
-      end
+      if (refetch_valid[t]) refetch_rob[t] = rank_oldest(refetch_ids[t], 0, '0);
     end
     match_stage = next_stage;
     priority_thread = !priority_thread;

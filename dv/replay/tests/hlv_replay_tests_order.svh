@@ -9,58 +9,25 @@ function automatic string rob_list_text(int robs[$]);
   return {"{", text, "}"};
 endfunction
 
-function automatic bit rob_in_list(rob_id_t id, int robs[$]);
-  foreach (robs[i]) if (id == rob_id_t'(robs[i])) return 1;
-  return 0;
-endfunction
-
-// Check a valid refetch report or barrier whose id is one of a set, and return the id
-function automatic int expect_refetch_among(bit thread, int robs[$], string what);
-  check(seen.refetch[thread].valid && rob_in_list(seen.refetch[thread].rob_id, robs), $sformatf(
-        "%s: refetch T%0d valid %0b ROB 0x%03h, expected one of %s", what, thread,
-        seen.refetch[thread].valid, seen.refetch[thread].rob_id, rob_list_text(robs)));
-  return int'(seen.refetch[thread].rob_id);
-endfunction
-
-function automatic int expect_barrier_among(bit thread, int robs[$], string what);
-  check(seen.barrier[thread].valid && rob_in_list(seen.barrier[thread].rob_id, robs), $sformatf(
-        "%s: barrier T%0d valid %0b ROB 0x%03h, expected one of %s", what, thread,
-        seen.barrier[thread].valid, seen.barrier[thread].rob_id, rob_list_text(robs)));
-  return int'(seen.barrier[thread].rob_id);
-endfunction
-
-// Ids one past each load, the barrier a set of mispredicts may raise
-function automatic void ids_after(int robs[$], output int after[$]);
-  after.delete();
-  foreach (robs[i]) after.push_back((robs[i] + 1) & 'h1ff);
-endfunction
-
 // Mispredicts of entries that never had a token, on ports in list order. Every one gives a
-// refetch report and raises the barrier, and the report may name any id of oldest.
-task automatic refetch_round(bit thread, int robs[$], int oldest[$], string what);
-  int barriers[$];
-  int refetch_rob;
-  int barrier_rob;
-  ids_after(oldest, barriers);
-  $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d", what, thread,
-           rob_list_text(robs), now);
+// refetch report and raises the barrier to one past the reported load.
+task automatic refetch_round(bit thread, int robs[$], int oldest, string what);
+  $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d, expecting 0x%03h", what,
+           thread, rob_list_text(robs), now, oldest);
   foreach (robs[i]) put_verdict(thread, robs[i], 1);
   advance();
   expect_refetch(thread, 0, 0, {what, ", verdict cycle"});
   expect_barrier(thread, 0, 0, {what, ", verdict cycle"});
 
-  // The report and the barrier of v+1
+  // Check the report and the barrier of v+1
   advance();
-  refetch_rob = expect_refetch_among(thread, oldest, {what, ", v+1"});
-  barrier_rob = expect_barrier_among(thread, barriers, {what, ", v+1"});
-  $display("directed: %s, refetch 0x%03h and barrier 0x%03h", what, refetch_rob, barrier_rob);
+  expect_refetch(thread, 1, oldest, {what, ", v+1"});
+  expect_barrier(thread, 1, oldest, {what, ", v+1"});
 
-  // The barrier stays while the verdicts are in their match cycle
+  // Keep the barrier while the verdicts are in their match cycle
   advance();
   expect_refetch(thread, 0, 0, {what, ", v+2, one cycle only"});
-  check(seen.barrier[thread].valid && int'(seen.barrier[thread].rob_id) == barrier_rob, $sformatf(
-        "%s, v+2: barrier T%0d valid %0b ROB 0x%03h, expected the kept 0x%03h", what, thread,
-        seen.barrier[thread].valid, seen.barrier[thread].rob_id, barrier_rob));
+  expect_barrier(thread, 1, oldest, {what, ", v+2, kept"});
   advance();
   expect_barrier(thread, 0, 0, {what, ", v+3, nothing pending"});
 endtask
@@ -70,15 +37,15 @@ task automatic test_unordered_refetch_pair();
   int pair[$];
   start_test("unordered_refetch_pair");
 
-  // Lower port first, then higher port first
+  // Take the lower port, which both orders put first
   pair = '{'h005, 'h105};
-  refetch_round(0, pair, pair, "0x005 and 0x105");
+  refetch_round(0, pair, 'h005, "0x005 and 0x105");
   pair = '{'h105, 'h005};
-  refetch_round(0, pair, pair, "0x105 and 0x005");
+  refetch_round(0, pair, 'h105, "0x105 and 0x005");
 
-  // Thread 1, with barrier ids that carry into the wrap bit
+  // Thread 1, with a barrier id that carries into the wrap bit
   pair = '{'h1ff, 'h0ff};
-  refetch_round(1, pair, pair, "0x1ff and 0x0ff");
+  refetch_round(1, pair, 'h1ff, "0x1ff and 0x0ff");
   expect_barrier(0, 0, 0, "thread 0 after the thread 1 pair");
 
   // Every verdict is a protocol error, and each pair gives one report
@@ -99,19 +66,19 @@ task automatic test_unordered_refetch_three();
 
   // 0x005 is older than 0x007, which is older than 0x105
   robs = '{'h105, 'h005, 'h007};
-  refetch_round(0, robs, '{'h005}, "0x105, 0x005, 0x007");
+  refetch_round(0, robs, 'h005, "0x105, 0x005, 0x007");
   robs = '{'h007, 'h105, 'h005};
-  refetch_round(0, robs, '{'h005}, "0x007, 0x105, 0x005");
+  refetch_round(0, robs, 'h005, "0x007, 0x105, 0x005");
   robs = '{'h005, 'h007, 'h105};
-  refetch_round(0, robs, '{'h005}, "0x005, 0x007, 0x105");
+  refetch_round(0, robs, 'h005, "0x005, 0x007, 0x105");
 
   // 0x105 is older than 0x003, which is older than 0x005
   robs = '{'h005, 'h105, 'h003};
-  refetch_round(0, robs, '{'h105}, "0x005, 0x105, 0x003");
+  refetch_round(0, robs, 'h105, "0x005, 0x105, 0x003");
   robs = '{'h003, 'h005, 'h105};
-  refetch_round(0, robs, '{'h105}, "0x003, 0x005, 0x105");
+  refetch_round(0, robs, 'h105, "0x003, 0x005, 0x105");
   robs = '{'h105, 'h003, 'h005};
-  refetch_round(0, robs, '{'h105}, "0x105, 0x003, 0x005");
+  refetch_round(0, robs, 'h105, "0x105, 0x003, 0x005");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
@@ -119,21 +86,21 @@ task automatic test_unordered_refetch_three();
   finish_test("unordered_refetch_three");
 endtask
 
-// Three mispredicts whose ids compare in a circle, so every one has an older one
+// Three mispredicts whose ids compare in a circle, so every one has an older one and the
+// lowest port is taken
 task automatic test_unordered_refetch_circle();
   int robs[$];
   start_test("unordered_refetch_circle");
 
-  // 0x010 before 0x0d8 before 0x1a0 before 0x010, in each rotation. No id or id after
-  // it is zero, so a report or barrier of zero is never taken for a pick.
+  // 0x010 before 0x0d8 before 0x1a0 before 0x010, in each rotation
   robs = '{'h010, 'h0d8, 'h1a0};
-  refetch_round(0, robs, robs, "0x010, 0x0d8, 0x1a0");
+  refetch_round(0, robs, 'h010, "0x010, 0x0d8, 0x1a0");
   robs = '{'h0d8, 'h1a0, 'h010};
-  refetch_round(0, robs, robs, "0x0d8, 0x1a0, 0x010");
+  refetch_round(0, robs, 'h0d8, "0x0d8, 0x1a0, 0x010");
   robs = '{'h1a0, 'h010, 'h0d8};
-  refetch_round(0, robs, robs, "0x1a0, 0x010, 0x0d8");
+  refetch_round(0, robs, 'h1a0, "0x1a0, 0x010, 0x0d8");
   robs = '{'h0d8, 'h010, 'h1a0};
-  refetch_round(1, robs, robs, "0x0d8, 0x010, 0x1a0");
+  refetch_round(1, robs, 'h0d8, "0x0d8, 0x010, 0x1a0");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 3, "one report per cycle of verdicts");
@@ -143,10 +110,8 @@ task automatic test_unordered_refetch_circle();
 endtask
 
 // A barrier kept from one cycle of mispredicts meets the next cycle's raising ids
-task automatic kept_round(int robs[$], int barriers[$], int refetches[$], string what);
+task automatic kept_round(int robs[$], int barrier_rob, int refetch_rob, string what);
   localparam int First = 'h010;
-  int barrier_rob;
-  int refetch_rob;
   $display("directed: %s, kept barrier 0x%03h, then mispredicts %s at cycle %0d", what,
            First + 1, rob_list_text(robs), now);
   put_verdict(0, First, 1);
@@ -158,13 +123,10 @@ task automatic kept_round(int robs[$], int barriers[$], int refetches[$], string
 
   // Rank the raising ids with the kept one
   advance();
-  barrier_rob = expect_barrier_among(0, barriers, {what, ", barrier after the second cycle"});
-  refetch_rob = expect_refetch_among(0, refetches, {what, ", report of the second cycle"});
-  $display("directed: %s, barrier 0x%03h and refetch 0x%03h", what, barrier_rob, refetch_rob);
+  expect_barrier_id(barrier_rob, {what, ", barrier after the second cycle"});
+  expect_refetch(0, 1, refetch_rob, {what, ", report of the second cycle"});
   advance();
-  check(seen.barrier[0].valid && int'(seen.barrier[0].rob_id) == barrier_rob, $sformatf(
-        "%s, match cycle of the second: barrier valid %0b ROB 0x%03h, expected 0x%03h", what,
-        seen.barrier[0].valid, seen.barrier[0].rob_id, barrier_rob));
+  expect_barrier_id(barrier_rob, {what, ", match cycle of the second"});
   advance();
   expect_barrier(0, 0, 0, {what, ", nothing pending"});
 endtask
@@ -173,8 +135,8 @@ task automatic test_unordered_barrier_kept();
   start_test("unordered_barrier_kept");
 
   // 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011.
-  kept_round('{'h110, 'h108}, '{'h011}, '{'h108}, "kept, 0x110 and 0x108");
-  kept_round('{'h108, 'h110}, '{'h011}, '{'h108}, "kept, 0x108 and 0x110");
+  kept_round('{'h110, 'h108}, 'h011, 'h108, "kept, 0x110 and 0x108");
+  kept_round('{'h108, 'h110}, 'h011, 'h108, "kept, 0x108 and 0x110");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 4, "two reports per round");
@@ -183,11 +145,11 @@ task automatic test_unordered_barrier_kept();
 endtask
 
 // 0x00f is older than the kept 0x011, which ranks before 0x111, and 0x111 is older than
-// 0x00f: a circle, so the barrier may take any of the three
+// 0x00f: a circle, so the barrier takes the raising id of port 0
 task automatic test_unordered_barrier_kept_circle();
   start_test("unordered_barrier_kept_circle");
-  kept_round('{'h110, 'h00e}, '{'h011, 'h111, 'h00f}, '{'h110}, "kept, 0x110 and 0x00e");
-  kept_round('{'h00e, 'h110}, '{'h011, 'h111, 'h00f}, '{'h110}, "kept, 0x00e and 0x110");
+  kept_round('{'h110, 'h00e}, 'h111, 'h110, "kept, 0x110 and 0x00e");
+  kept_round('{'h00e, 'h110}, 'h00f, 'h110, "kept, 0x00e and 0x110");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 4, "two reports per round");
@@ -196,11 +158,11 @@ task automatic test_unordered_barrier_kept_circle();
 endtask
 
 // Two raising ids tie, and the kept barrier lies between them: 0x1a1 is older than the
-// kept 0x011, and 0x011 than 0x0a1
+// kept 0x011, and 0x011 than 0x0a1. The two refetch ids tie, so the lower port is taken.
 task automatic test_unordered_barrier_raising_tie();
   start_test("unordered_barrier_raising_tie");
-  kept_round('{'h1a0, 'h0a0}, '{'h1a1}, '{'h0a0, 'h1a0}, "kept, 0x1a0 and 0x0a0");
-  kept_round('{'h0a0, 'h1a0}, '{'h1a1}, '{'h0a0, 'h1a0}, "kept, 0x0a0 and 0x1a0");
+  kept_round('{'h1a0, 'h0a0}, 'h1a1, 'h1a0, "kept, 0x1a0 and 0x0a0");
+  kept_round('{'h0a0, 'h1a0}, 'h1a1, 'h0a0, "kept, 0x0a0 and 0x1a0");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 4, "two reports per round");
