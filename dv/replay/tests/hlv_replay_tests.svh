@@ -10,6 +10,7 @@
 `include "hlv_replay_tests_cover.svh"
 `include "hlv_replay_tests_tie.svh"
 `include "hlv_replay_tests_order.svh"
+`include "hlv_replay_tests_split.svh"
 
 // Start the directed test of that name and wait for its end; found is 0 for an
 // unknown name. Each test runs in a process of its own, because Verilator inlines a
@@ -93,6 +94,8 @@ task automatic run_directed(string name, output bit found);
     "unordered_barrier_kept_circle": ;
     "unordered_barrier_raising_tie": ;
     "barrier_tie_three_raising": ;
+    "barrier_split_group_order": ;
+    "barrier_split_sweep": ;
     default: found = 0;
   endcase
   if (!found) return;
@@ -185,5 +188,7 @@ endtask
 `HLV_REPLAY_DIRECTED(unordered_barrier_kept_circle)
 `HLV_REPLAY_DIRECTED(unordered_barrier_raising_tie)
 `HLV_REPLAY_DIRECTED(barrier_tie_three_raising)
+`HLV_REPLAY_DIRECTED(barrier_split_group_order)
+`HLV_REPLAY_DIRECTED(barrier_split_sweep)
 
 `undef HLV_REPLAY_DIRECTED
