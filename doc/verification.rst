@@ -734,7 +734,9 @@ refetch reports, the select's two ranges and priority thread, the registers
 and the event counters. Each cycle it compares ``ready_o``, the credits,
 the barriers, the refetch reports and the APB read data, and the set of
 requests of each thread, whose slot positions the specification leaves
-free. It then applies the cycle's transfers in the order of the
+free. Barrier and refetch ids are compared exactly, also where the ROB age
+compare leaves the oldest of a cycle's ids open, because the model picks
+them by the port rule of the specification (Commit barrier). It then applies the cycle's transfers in the order of the
 specification: acceptances, issue reports, verdicts in their match cycle,
 flushes, the match, acceptances over matches, dispatches slot by slot,
 column clears, and the verdicts entering the pipeline. Counters are compared
@@ -838,6 +840,24 @@ on top of the model's check.
        oldest, a flush from one past the youngest, alone and beside a
        verdict of the oldest, and a mispredict with the other wrap bit of an
        entry that had a token
+   * - ``unordered_refetch_pair``, ``unordered_refetch_three``,
+       ``unordered_refetch_circle``, ``unordered_barrier_kept``,
+       ``unordered_barrier_kept_circle``, ``unordered_barrier_raising_tie``,
+       ``barrier_tie_three_raising``
+     - Mispredicts of loads outside the window, whose ids the age compare
+       does not order: two ids on one index, a third id that orders a tie,
+       circles in every port order, and raising ids beside a kept barrier.
+       Each case checks the one barrier and refetch id that the port rule
+       gives. The last test is the legal full-window case, in which three
+       loads mispredict while the barrier stands at the oldest.
+   * - ``barrier_split_group_order``, ``barrier_split_sweep``
+     - The request order around the barrier's group. The first test works
+       the upper and lower parts of the group in turns under refusals, a
+       lower part that holds only the load's own index, and the group after
+       the barrier's between the two parts. The second sweeps barrier
+       offsets 0 to 15 in both threads with a core that accepts at random,
+       older mispredicts that move the barrier down its group or into the
+       group behind, and readers of stale results.
    * - ``rate_requests_lower_part``, ``rate_requests_lower_behind``,
        ``rate_requests_two_groups_behind``, ``slots_thread1_alone``
      - States that the other tests miss (see `Replay coverage`_). The lower
@@ -1291,17 +1311,22 @@ only at the formal configuration.
 Replay mutants
 --------------
 
-Rows M47 to M83 of ``dv/mutants/mutants.tsv`` are the engine's 30
+Rows M47 to M85 of ``dv/mutants/mutants.tsv`` are the engine's 30
 deliberate test bugs, 15 in control logic and 15 in data logic, drawn by
 ``BLOCK=replay dv/mutants/draw.sh``. Each names a regular expression of the
 replay tests. ``dv/replay/run.sh`` runs the directed tests first, so a
-caught row stops within seconds of its build. Seven rows drawn first left
+caught row stops within seconds of its build. Nine rows drawn earlier left
 the table: M48, whose fault text the draw script wrote wrong so that it did
-not build, M52 and M57, whose decoder lines were rewritten, and M62, M65,
-M68 and M72, whose lines left ``hlv_replay_rename`` when the register table
-was split into banks. M77 to M83 were drawn in their place. Every row is
-caught and none is waived. M56 and M67, which drop the lower part of the
-barrier's group from the select ranges, are caught by
+not build, M52 and M57, whose decoder lines were rewritten, M62, M65, M68
+and M72, whose lines left ``hlv_replay_rename`` when the register table was
+split into banks, M55, whose line left ``hlv_replay_verdict`` with the
+unordered-age pick, and M82, which named the same line and fault as M70.
+M77 to M85 were drawn in their place. Every row but M84 is
+caught. M84 is waived in ``dv/mutants/waivers.tsv``: it changes the count of
+entries below the barrier's offset in ``hlv_replay_select``, and no test,
+the request-order tests ``barrier_split_group_order`` and
+``barrier_split_sweep`` included, has caught it. M56 and M67, which drop the
+lower part of the barrier's group from the select ranges, are caught by
 ``rate_requests_lower_part``.
 
 Not covered in the engine

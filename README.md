@@ -243,10 +243,10 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Line and branch coverage of the engine's RTL from its own tests | 90% and 90% | 99.8% (973 of 975) and 100.0% (97 of 97) | `make coverage` |
 | Engine cover points hit | all | 59 of 59 | `make coverage` |
 | Engine proofs at `HlvReplayCfgFormal` (tokens, withdrawal, barrier, register table, oldest entry shown, presentation bound) and cover tasks | all pass | 6 proofs and 2 cover tasks pass: 4 by induction, the barrier to depth 11 and the register table to depth 5 (bounded) | `make formal` |
-| Engine mutants caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +106.3 ps, TNS 0 | `make synth` |
-| Standard cells and area, full size | | 523,855 cells, 61,413 um2 | `make synth` |
-| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: 2 of 5 (see Layout and Known issues) | `make pnr` |
+| Engine mutants caught | 30 of 30, at most 2 waived | 29 caught, M84 waived (see Known issues) | `make mutants` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +97.4 ps, TNS 0 | `make synth` |
+| Standard cells and area, full size | | 526,233 cells, 61,397 um2 | `make synth` |
+| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: 2 of 5 pass (see Layout and Known issues) | `make pnr` |
 | Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
 
@@ -332,7 +332,7 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +64.6 ps, TNS 0 | `make synth` |
-| Cells (224 of them macros) and area, full size | | 305,001 cells, 89,113 um2 | `make synth` |
+| Cells (224 of them macros) and area, full size | | 305,029 cells, 89,118 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Committed loads dropped from training, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
@@ -340,13 +340,13 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Change of thread 0's coverage and accuracy beside the streaming thread, partitioned, saturated | within 1 point | 0.00 and 0.00 on all traces | `make targets` |
 | The same, partitioned, paced | within 1 point | Miss: coverage 1.09 on `stencil`. At most 0.28 and 0.06 on the other traces | `make targets` |
 | The same, shared with caps of 2, saturated and paced | within 5 points | 0.00 and 0.00 saturated, at most 1.09 and 0.06 paced | `make targets` |
-| Top-level tests checked against the reference model, each from a random initial state | every response | every response of 77 of 78 runs; `mispredict_wrap_tie` fails (see Known issues) | `make test` |
+| Top-level tests checked against the reference model, each from a random initial state | every response | every response of 81 of 81 runs | `make test` |
 | Line and branch coverage of the RTL, both blocks | 90% and 90% | 99.7% and 98.6% | `make coverage` |
 | Cover points of the test plan hit, both blocks | all | 182 of 182 | `make coverage` |
 | Formal tasks of both blocks (17 proofs and 10 cover tasks) | all pass | 27 of 27 | `make formal` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 10 | Miss: 4 of 10 (see Layout and Known issues) | `make pnr` |
+| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 10 | Miss: 3 of 10 pass (see Layout and Known issues) | `make pnr` |
 
 `make test` runs the trace measurements of `make targets` as one of its
 suites, so every figure of `make targets` is also checked in CI. A miss
@@ -392,7 +392,7 @@ units it contains, are:
 
 ### Layout
 
-The whole block has 103,823 cells even at `HlvCfgLayout` (the synthesis
+The whole block has 103,912 cells even at `HlvCfgLayout` (the synthesis
 step of `make gls`), past the 40,000 cells of one whole-block layout,
 because the 64-bit datapaths of the ports do not shrink with the table.
 `make pnr` therefore lays out the units one at a time at `HlvCfgLayout`, from
@@ -413,30 +413,47 @@ inputs also need hold delay chains). The slack of the worst path through a
 bit is then shared between the two sides in proportion to their delays, and
 a unit next to a block port takes all of the slack on its side. The times
 are in `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc`, and
-`make budget` must be run again when the RTL changes. A unit placed once per
-thread (`hlv_train_lane`, `hlv_train_queue`) is laid out and budgeted with the
-parameters of thread 0. Each unit holds its outputs for 100 ps after the
-clock edge, which every input assumes.
+`make budget` must be run again when the RTL changes.
+
+A unit placed once per thread (`hlv_train_lane`, `hlv_train_queue`) is laid
+out once, with the parameters of thread 0, so each of its port bits has one
+time for both instances. `make budget` times every instance and gives one
+time to every group of bits that must agree: the bits on one net, and the
+same port bit of both instances, together with the units at the other end
+of each instance's nets. The time is the mean of the bits' own times, held
+within the range that every net of the group leaves in the synthesized
+block. `make budget` then reads the written file back and fails unless the
+two delays of every boundary of every instance add up to the clock period.
+Each unit holds its outputs for 100 ps after the clock edge, which every
+input assumes.
 
 `syn/pnr_check.sh` passes a unit only when every net is routed, the router
-reports no DRC violation, setup and hold slack are not negative at the slow
-(WC) and fast (BC) corners against that SDC, and the reset recovery and
-removal paths are timed (`hlv_table` has no flops and no reset input).
+reports no DRC violation, every port has its own minimum and maximum delay,
+setup and hold slack are not negative at the slow (WC) and fast (BC)
+corners against that SDC, and the reset recovery and removal paths are
+timed (`hlv_table` has no flops and no reset input).
 
-The predictor's units, laid out from this release's RTL and budgets:
+The predictor's units, laid out from this release's RTL and budgets (`make
+pnr`), with the worst slack of each check in ps:
 
-| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, BC (ps) | Router DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `hlv_validate` | 1,656 | 162 | +29.9 | +4.8 | 0 | passes |
-| `hlv_conf` | 7,821 | 851 | +65.7 | +24.4 | 0 | passes |
-| `hlv_train_queue` | 3,581 | 506 | +36.9 | +44.1 | 0 | passes |
-| `hlv_train_walk` | 1,804 | 194 | +86.5 | +1.5 | 0 | passes |
-| `hlv_ctx` | 14,960 | 1,976 | -11.7 | +11.2 | 0 | fails setup |
-| `hlv_alloc` | 4,805 | 540 | -29.8 | +24.6 | 0 | fails setup |
-| `hlv_vpq` | 10,041 | 1,507 | -7.9 | +39.6 | 0 | fails setup |
-| `hlv_lookup` | | | -41.1 after global routing | | | not routed in detail |
-| `hlv_train_lane` | | | -239.8 after global routing | | | not routed in detail |
-| `hlv_table` (80 macros) | | | none negative after global routing | | | not routed in detail |
+| Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hlv_conf` | 7,821 | 850 | +68.1 | +17.9 | +68.1 | +24.3 | 0 | passes |
+| `hlv_train_queue` | 3,595 | 507 | +22.4 | +11.8 | +14.0 | +43.9 | 0 | passes |
+| `hlv_train_walk` | 1,804 | 194 | +87.5 | +16.1 | +178.6 | +1.5 | 0 | passes |
+| `hlv_validate` | 1,846 | 188 | +32.9 | +18.0 | +230.9 | -0.6 | 0 | fails hold |
+| `hlv_vpq` | 10,109 | 1,512 | -10.3 | +22.0 | +28.0 | +39.3 | 0 | fails setup and one port |
+| `hlv_ctx` | 14,965 | 1,976 | +12.9 | -41.5 | -10.3 | +9.4 | 0 | fails |
+| `hlv_alloc` | 4,792 | 539 | -21.4 | -38.6 | -56.0 | +24.1 | 0 | fails |
+| `hlv_train_lane` | 19,241 | 2,193 | -23.6 | +33.9 | +97.1 | +27.3 | 0 | fails setup |
+| `hlv_lookup` | | | -55.4 | -102.0 | | | | fails after global routing |
+| `hlv_table` (80 macros) | | | -0.4 | -314.8 | | | | fails after global routing |
+
+A unit marked "after global routing" was not routed in detail, because it
+already missed, and its figures are the worst setup and hold paths of the
+flow's global-routing report, both at WC. `hlv_validate` misses hold by one
+output (`mispredict_o[7]`), which changes 99.4 ps after the clock edge
+against the 100 ps that every input assumes.
 
 The units use 40% core utilization, except `hlv_train_lane` and
 `hlv_lookup` (30%), `hlv_table` (35%) and `hlv_train_walk` (15%), whose
@@ -447,23 +464,29 @@ its hold check is against the macro clock latency. `syn/hlv_table_macros.tcl`
 places its 80 macros in groups of four whose clock pins meet in one gap, a
 fanout limit of eight keeps the clock leaves short, and a hold repair after
 clock tree synthesis (`syn/hlv_table_hold.tcl`) inserts the delay chains
-that the inputs need, 9,918 buffers, more than the flow's own repair may
-insert. Its detailed routing took 20 GB in the layout of release 1.0, and
-this time the kernel stopped it at 11 GB beside other layouts on a 23 GB
-machine, so `make pnr` needs a machine with more than 20 GB of memory free
-for it.
+that the inputs need, more than the flow's own repair may insert. Against
+this release's budgets it inserted 131 buffers and left 5,324 endpoints
+short of hold, because the inputs now arrive late enough that a delay chain
+would break setup. Its detailed routing took 20 GB in the layout of release
+1.0, so `make pnr` needs a machine with more than 20 GB of memory free for
+it.
 
-The engine has 56,581 cells at `HlvReplayCfgLayout` (the synthesis step of
+The engine has 56,166 cells at `HlvReplayCfgLayout` (the synthesis step of
 `make gls`), so `make pnr` lays out its units one at a time too, from the
 same flow configuration, SDC and kind of budget.
 
-| Unit | Cells | Area (um2) | Setup slack, WC (ps) | Hold slack, BC (ps) | Router DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `hlv_replay_token` | 3,160 | 385 | +35.3 | +25.0 | 0 | passes |
-| `hlv_replay_select` | 3,086 | 333 | +22.0 | +27.8 | 0 | passes |
-| `hlv_replay_ctx` | 8,206 | 1,075 | -13.2 | +32.3 | 0 | fails setup |
-| `hlv_replay_window` | | | -67.7 after global routing | | | not routed in detail |
-| `hlv_replay_rename` | | | none negative after global routing | | | not routed in detail |
+| Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hlv_replay_token` | 3,162 | 385 | +16.1 | +17.4 | +154.2 | +25.2 | 0 | passes |
+| `hlv_replay_select` | 3,087 | 333 | +21.2 | +52.5 | +162.0 | +23.7 | 0 | passes |
+| `hlv_replay_ctx` | 8,220 | 1,079 | -16.8 | -11.0 | -1.4 | +27.9 | 0 | fails |
+| `hlv_replay_rename` | | | +0.1 | +17.7 | | | | not routed in detail |
+| `hlv_replay_window` | | | -39.9 | -84.7 | | | | fails after global routing |
+
+`hlv_replay_rename` meets setup and hold after global routing, but its
+detailed routing was stopped unfinished, with 22,682 violations after the
+first pass, for lack of time. `hlv_replay_window` was not routed in detail,
+because it already missed.
 
 `hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
 between pins, because on one track the pin placer put `clk_i` and `rst_ni`
@@ -482,41 +505,39 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- `make pnr` signs off 6 of the 15 units against the boundary budgets:
-  `hlv_validate`, `hlv_conf`, `hlv_train_queue`, `hlv_train_walk`,
-  `hlv_replay_token` and `hlv_replay_select`. `hlv_ctx` (-11.7 ps),
-  `hlv_alloc` (-29.8 ps), `hlv_vpq` (-7.9 ps) and `hlv_replay_ctx`
-  (-13.2 ps) route with no DRC violation but miss setup. `hlv_lookup` (-41.1 ps), `hlv_train_lane`
-  (-239.8 ps) and `hlv_replay_window` (-67.7 ps) miss after global routing
-  and were not routed in detail. `hlv_table` and `hlv_replay_rename` have
-  no negative slack after global routing, but were not routed in detail in
-  the time available. The causes are in
-  the budget. It takes a clock tree of 175 ps in every unit, while the
-  laid-out trees run from about 70 ps in the small units to 210 ps in
-  `hlv_replay_window`, so a late input of a small unit (`hlv_alloc`
-  `nru_touch_i` at 2,609 ps) and a flop output of a large unit
-  (`hlv_replay_window` `pending_o`) miss. `syn/budget.tcl` also matches
-  instance paths as glob patterns, so the thread-0 instances of
-  `hlv_train_lane` and `hlv_train_queue`, whose paths hold brackets, get
-  neither the clock tree allowance nor the crossing charge, and some lane
-  flop outputs get times as early as 148 ps. With 80 ps charged per
-  crossing, the predictor at `HlvCfgLayout` has -13 ps of slack on its worst
-  path, so paths that cross several units in one cycle (the victim choice
-  between `hlv_train_lane` and `hlv_alloc`, the VPQ read of `hlv_validate`)
-  leave little to share. The fixes are a clock tree figure per unit and
-  exact instance matching in `syn/budget.tcl`, then registers on the unit
-  outputs that feed long paths in the next unit. Four budgets were laid
-  out in turn, and these figures come from the last.
+- `make pnr` signs off 5 of the 15 units against the boundary budgets:
+  `hlv_conf`, `hlv_train_queue`, `hlv_train_walk`, `hlv_replay_token` and
+  `hlv_replay_select`. The others miss, with the figures in the Layout tables. Most
+  misses come from the budget model. It takes a clock tree of 175 ps in
+  every unit, while the laid-out trees run from about 40 ps (`hlv_validate`)
+  to 122 ps (`hlv_alloc`) and more, so a late input of a small unit
+  misses setup (`hlv_alloc` `nru_touch_i` at 2,602 ps against a 122 ps
+  tree). The SDC gives each port one delay for both corners, so an input
+  that goes straight to a flop misses hold at WC, where the unit's own
+  clock tree is slower than the 100 ps hold time of the inputs (`hlv_ctx`,
+  `hlv_alloc`, `hlv_replay_ctx`), and setup at BC, where the tree is faster
+  than the WC time the input delay stands for. An output placed at 2,600 ps
+  leaves its maximum and minimum output delays equal, which the check
+  rejects (`hlv_vpq` `idx_o[12]`). With 80 ps charged per crossing, the
+  predictor at `HlvCfgLayout` has -13 ps of slack on its worst path, and
+  two groups of boundary bits have no time that suits every net of the
+  group (`make budget` names them). `hlv_table`'s inputs arrive too late
+  for its hold delay chains. The fixes are a clock tree figure per unit,
+  delays per corner at the unit boundaries, and registers on the unit
+  outputs that feed long paths in the next unit. `hlv_lookup`, `hlv_table`
+  and `hlv_replay_window` miss after global routing and were not routed in
+  detail, and the detailed routing of `hlv_replay_rename` was stopped
+  unfinished.
 - The layout is signed off unit by unit only. The little logic of `hlv_top`
   and `hlv_train` outside the units is in no layout.
-- `hlv_table` meets hold at its inputs only through 9,918 hold buffers
-  (after clock tree synthesis in `make pnr`), because its inputs reach the macros straight from the ports while
-  the macro clock pins see several hundred picoseconds of clock latency.
-  Registering the inputs inside the unit would remove them but would add a
-  cycle to every array access, so the design keeps the buffers.
+- `hlv_table` needs delay chains on its inputs to meet hold, because its
+  inputs reach the macros straight from the ports while the macro clock
+  pins see several hundred picoseconds of clock latency. Registering the
+  inputs inside the unit would remove them but would add a cycle to every
+  array access, so the design keeps the chains.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
   `make synth`), because each thread has its own copy of the meta and value
-  arrays, and 305,001 cells. Most of the logic is the 64-bit datapath of
+  arrays, and 305,029 cells. Most of the logic is the 64-bit datapath of
   three lookup, three writeback and two commit ports, and the two 64-bit
   values of each VPQ entry, which must stay in flops because a mispredict is
   reported one cycle after its writeback.
@@ -540,14 +561,20 @@ delays that a zero-delay simulation does not have.
   values only while idle.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
-- `hlv_validate` gives no mispredict report for a thread when three of its
-  writebacks in one cycle are mispredicts and one of them fails its check
-  with the index of another and the other wrap bit, for example ROB ids
-  0x005, 0x105 and 0x003 on ports 0 to 2. The real mispredicts of that cycle
-  then go unreported. Only a writeback whose ROB id is not in flight can
-  cause it, because the ids in flight of a thread lie within 256 of each
-  other. The test `mispredict_wrap_tie` fails on it and is listed in
-  `dv/tests/known_issues.list`.
+- A mispredict verdict of a load outside the engine's window, which the
+  engine counts as `ERR_VERDICT`, can move the barrier to an id that the age
+  compare places before a pending entry. For example, with the barrier at
+  0x010 and entry 0x0a0 pending, a verdict with id 0x180 raises the barrier
+  to 0x181, which is older than 0x0a0 by the age compare. The interface
+  specification states that every pending entry is at or younger than the
+  barrier, so the window's assertion would then fail and the select would
+  give the entry the wrong wrap bit in its requests. This follows from the
+  specification's barrier rule and was found by reading the RTL, not by a
+  test. Only a protocol error of the core can cause it.
+- The engine's deliberate test bug M84 (`hlv_replay_select`, the count of
+  entries below the barrier's offset) is caught by no test, the
+  request-order tests of the barrier's group included, and is waived in
+  `dv/mutants/waivers.tsv`. Whether it can change a request is not shown.
 - `make benefit` is a timing model, not a core. Replay counts are upper
   bounds, recovery takes no time, branches are perfect and the repair of
   rule C6 is not charged. Its bench also shows that the predictor's model
