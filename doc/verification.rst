@@ -736,10 +736,11 @@ the barriers, the refetch reports and the APB read data, and the set of
 requests of each thread, whose slot positions the specification leaves
 free. Barrier and refetch ids are compared exactly, also where the ROB age
 compare leaves the oldest of a cycle's ids open, because the model picks
-them by the port rule of the specification (Commit barrier). It then applies the cycle's transfers in the order of the
-specification: acceptances, issue reports, verdicts in their match cycle,
-flushes, the match, acceptances over matches, dispatches slot by slot,
-column clears, and the verdicts entering the pipeline. Counters are compared
+them by the port rule of the specification (Commit barrier). It then
+applies the cycle's transfers in the order of the specification:
+acceptances, issue reports, verdicts in their match cycle, flushes, the
+match, acceptances over matches, dispatches slot by slot, column clears,
+and the verdicts entering the pipeline. Counters are compared
 with the read lag of two cycles that the specification gives.
 
 Core model and end-to-end check
@@ -1325,9 +1326,13 @@ M77 to M85 were drawn in their place. Every row but M84 is
 caught. M84 is waived in ``dv/mutants/waivers.tsv``: it changes the count of
 entries below the barrier's offset in ``hlv_replay_select``, and no test,
 the request-order tests ``barrier_split_group_order`` and
-``barrier_split_sweep`` included, has caught it. M56 and M67, which drop the
+``barrier_split_sweep`` included, has caught it. A variant of the sweep
+that puts more than 256 instructions of a thread in flight, which the
+interface specification forbids (section ROB age), fails with M84 applied,
+but the unmodified design fails it in the same cycle with the same request
+set, so that run does not tell the two apart. M56 and M67, which drop the
 lower part of the barrier's group from the select ranges, are caught by
-``rate_requests_lower_part``.
+``rate_requests_lower_part``, and M85 by ``r9_threads_take_turns``.
 
 Not covered in the engine
 -------------------------
