@@ -1311,16 +1311,21 @@ Commit barrier
 younger than its ROB id may commit. Its ROB id is that of the instruction
 after the oldest mispredicted load that raised it (the load's id plus one,
 modulo 2\ :sup:`RobIndexBits + 1`, so the carry goes into the wrap bit and
-no unused upper bit is set), so the load itself may commit and the id
-stays within 256 of every instruction in flight. The barrier is a register,
-computed at the end of each cycle *c*:
+no unused upper bit is set), so the load itself may commit. Only loads held
+in the window raise it, so the id stays within 256 of every instruction in
+flight. The barrier is a register, computed at the end of each cycle *c*:
 
 - A thread keeps its barrier when it is valid in *c*, the flush of *c* does
   not squash its ROB id, and either some entry of *T* is pending at the start
   of *c* or a mispredict verdict of *T* presented in *c* - 1 is still in its
   match cycle (not squashed in *c* - 1 or *c*).
-- Every mispredict verdict of *T* presented in *c* and not squashed by the
-  flush of *c* raises the barrier, whatever its outcome will be.
+- Every mispredict verdict of *T* presented in *c*, not squashed by the
+  flush of *c*, whose entry is valid and has the verdict's wrap bit at the
+  start of *c*, raises the barrier, whatever its outcome will be. A
+  mispredict of a load outside the window (its entry is not valid or has
+  another wrap bit) raises nothing. It is a protocol error with a refetch
+  report (see below), no entry depends on it, and the id after it can lie
+  older than entries that are pending.
 - The barrier of *c* + 1 is valid if it is kept or raised, and its ROB id is
   the oldest of the raising verdicts' ids plus one and, if kept, the old
   id. A kept id and a raising id with the same index and different wrap
@@ -1329,16 +1334,19 @@ computed at the end of each cycle *c*:
   and the youngest mispredicts. The kept id is then the older one and
   stays, because a raising id lies one past a load in flight.
 - The age compare is transitive only over ids within one span of 256
-  consecutive ids. Verdicts of loads outside the window, which are
-  protocol errors, can therefore leave no id, or several, that no other of
-  these ids is older than, with the kept id older than a raising id of its
-  index. The barrier then takes the id of the lowest verdict port among
+  consecutive ids. The raising ids and the kept id lie within one such span
+  while the core keeps to its limit of 256 instructions of a thread in
+  flight. If it does not, they can leave no id, or several, that no other
+  of these ids is older than, with the kept id older than a raising id of
+  its index. The barrier then takes the id of the lowest verdict port among
   those that qualify, or of the lowest verdict port if none qualifies. The
   kept id ranks after the three ports.
 
-The barrier is therefore up in *v* + 1 for a mispredict in *v*, and stays
-up while anything of its thread is pending. Every pending entry is at or
-younger than the barrier of its thread.
+The barrier is therefore up in *v* + 1 for a mispredict in *v* of a load
+held in the window, and stays up while anything of its thread is pending.
+While the core keeps to its limit of 256 instructions of a thread in
+flight, every pending entry is at or younger than the barrier of its
+thread.
 
 Refetch report
 --------------
