@@ -163,6 +163,7 @@ module hlv_replay_verdict
 
   // Classify each verdict in its first cycle
   logic   [NumVerdict-1:0] verdict_take;
+  logic   [NumVerdict-1:0] verdict_in_window;
   logic   [NumVerdict-1:0] refetch_candidate;
   stage_t [NumVerdict-1:0] stage_d;
 
@@ -180,6 +181,7 @@ module hlv_replay_verdict
       predicted = entry_match && view.predicted;
 
       verdict_take[port] = verdict.valid && !squashed_by(flush_i[verdict.thread], verdict.rob_id);
+      verdict_in_window[port] = entry_match;
       refetch_candidate[port] = verdict_take[port] && verdict.mispredict &&
           !lookup_i[port].hit && !had_token;
 
@@ -303,11 +305,14 @@ module hlv_replay_verdict
           !squashed_by(flush_i[thread], barrier_q[thread].rob_id) &&
           (any_pending[thread] || mispredict_in_match[thread]);
 
+      // Raise only for loads held in the window. The id after a load outside it can lie
+      // older than a pending entry, and the select gives a pending entry the wrap bit of its
+      // place behind the barrier.
       for (int unsigned port = 0; port < NumVerdict; port++) begin
         rob_id[port] = verdict_i[port].rob_id;
         raise_id[port] = next_id(verdict_i[port].rob_id);
-        raise[port] = verdict_take[port] && verdict_i[port].mispredict &&
-            verdict_i[port].thread == 1'(thread);
+        raise[port] = verdict_take[port] && verdict_in_window[port] &&
+            verdict_i[port].mispredict && verdict_i[port].thread == 1'(thread);
         refetch[port] = refetch_candidate[port] && verdict_i[port].thread == 1'(thread);
       end
       rob_id[NumVerdict] = '0;
@@ -389,15 +394,15 @@ module hlv_replay_verdict
             free_o[port].token == free_o[other].token));
     end
 
-    // A mispredict raises its thread's barrier in the next cycle, to the next id or older
-    // unless every raising id had an older one
+    // A mispredict of a load in the window raises its thread's barrier in the next cycle, to
+    // the next id or older unless every raising id had an older one
     for (genvar thread = 0; thread < NumThreads; thread++) begin : g_raise
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          verdict_take[port] && verdict_i[port].mispredict &&
+          verdict_take[port] && verdict_in_window[port] && verdict_i[port].mispredict &&
           verdict_i[port].thread == 1'(thread) |=>
           barrier_q[thread].valid);
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          verdict_take[port] && verdict_i[port].mispredict &&
+          verdict_take[port] && verdict_in_window[port] && verdict_i[port].mispredict &&
           verdict_i[port].thread == 1'(thread) && |barrier_qualify[thread] |=>
           !hlv_replay_older(next_id($past(verdict_i[port].rob_id)), barrier_q[thread].rob_id,
                             IndexBits));
@@ -415,14 +420,6 @@ module hlv_replay_verdict
     // A match names live tokens only
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (match_o[thread] & ~live_i[thread]) == '0);
-
-    // A refetch report lies under its own thread's barrier, unless every raising id had an
-    // older one
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        refetch_q[thread].valid |-> barrier_q[thread].valid);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        refetch_q[thread].valid && $past(|barrier_qualify[thread]) |->
-        !hlv_replay_older(next_id(refetch_q[thread].rob_id), barrier_q[thread].rob_id, IndexBits));
 
     // Each pick takes exactly one candidate when there is one
     assert property (@(posedge clk_i) disable iff (!rst_ni)
