@@ -467,9 +467,12 @@ The barrier is a register per thread. Its keep term is an OR of the
 thread's pending flops and the verdict stage, so the wide OR of the pending
 bits never meets the match in one cycle. It holds the id after the
 mispredicted load, so that it stays comparable with every id in flight
-after the load commits. A mispredict raises it only when the entry read in
-*v* is valid with the verdict's wrap bit, so a verdict of a load outside the
-window never moves it older than a pending entry.
+after the load commits. A mispredict raises it only when the token unit
+finds a live token of its load in *v*, so a verdict of a load outside the
+window, or of one that has already committed, never moves it past a
+pending entry. The refetch report takes the verdicts of loads held in the
+window before the others, so a verdict outside the window never hides the
+report of a load in flight.
 
 The select works in two stages. In *c* - 1 it ORs the pending bits of every
 aligned group, splits the barrier's group at the barrier index, removes the

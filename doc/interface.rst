@@ -1171,9 +1171,8 @@ as a protocol error (see `Replay errors and modes`_).
      - In the cycle in which ``refetch_o[T]`` is valid, the core flushes
        thread *T* from the instruction after the reported load, unless a flush
        of that cycle already squashes it, and commits no instruction of *T*
-       younger than that load in that cycle. The barrier holds such an
-       instruction only until *v* + 2, because the load had no token and
-       marked nothing.
+       younger than that load in that cycle. The load had no token and
+       marked nothing, so it raises no barrier.
 
 State
 -----
@@ -1311,21 +1310,22 @@ Commit barrier
 younger than its ROB id may commit. Its ROB id is that of the instruction
 after the oldest mispredicted load that raised it (the load's id plus one,
 modulo 2\ :sup:`RobIndexBits + 1`, so the carry goes into the wrap bit and
-no unused upper bit is set), so the load itself may commit. Only loads held
-in the window raise it, so the id stays within 256 of every instruction in
-flight. The barrier is a register, computed at the end of each cycle *c*:
+no unused upper bit is set), so the load itself may commit. Only a load
+with a live token raises it. Such a load is in flight, so the id stays
+within 256 of every instruction in flight. The barrier is a register,
+computed at the end of each cycle *c*:
 
 - A thread keeps its barrier when it is valid in *c*, the flush of *c* does
   not squash its ROB id, and either some entry of *T* is pending at the start
   of *c* or a mispredict verdict of *T* presented in *c* - 1 is still in its
   match cycle (not squashed in *c* - 1 or *c*).
-- Every mispredict verdict of *T* presented in *c*, not squashed by the
-  flush of *c*, whose entry is valid and has the verdict's wrap bit at the
-  start of *c*, raises the barrier, whatever its outcome will be. A
-  mispredict of a load outside the window (its entry is not valid or has
-  another wrap bit) raises nothing. It is a protocol error with a refetch
-  report (see below), no entry depends on it, and the id after it can lie
-  older than entries that are pending.
+- Every mispredict verdict of *T* presented in *c* that finds a live token
+  of its load in *c* and is not squashed by the flush of *c* raises the
+  barrier, whatever its outcome will be. A mispredict that finds no live
+  token raises nothing, because it marks nothing and its refetch report,
+  if it gives one, holds back the younger instructions (rule C10). Its load
+  can lie outside the window, and the id after it can then lie older than
+  entries that are pending.
 - The barrier of *c* + 1 is valid if it is kept or raised, and its ROB id is
   the oldest of the raising verdicts' ids plus one and, if kept, the old
   id. A kept id and a raising id with the same index and different wrap
@@ -1335,18 +1335,18 @@ flight. The barrier is a register, computed at the end of each cycle *c*:
   stays, because a raising id lies one past a load in flight.
 - The age compare is transitive only over ids within one span of 256
   consecutive ids. The raising ids and the kept id lie within one such span
-  while the core keeps to its limit of 256 instructions of a thread in
-  flight. If it does not, they can leave no id, or several, that no other
-  of these ids is older than, with the kept id older than a raising id of
-  its index. The barrier then takes the id of the lowest verdict port among
-  those that qualify, or of the lowest verdict port if none qualifies. The
-  kept id ranks after the three ports.
+  while the core keeps the rules C1 to C10 and its limit of 256
+  instructions of a thread in flight. If it does not, they can leave no id,
+  or several, that no other of these ids is older than, with the kept id
+  older than a raising id of its index. The barrier then takes the id of
+  the lowest verdict port among those that qualify, or of the lowest
+  verdict port if none qualifies. The kept id ranks after the three ports.
 
 The barrier is therefore up in *v* + 1 for a mispredict in *v* of a load
-held in the window, and stays up while anything of its thread is pending.
-While the core keeps to its limit of 256 instructions of a thread in
-flight, every pending entry is at or younger than the barrier of its
-thread.
+with a live token, and stays up while anything of its thread is pending.
+Every pending entry is at or younger than the barrier of its thread, for a
+core that keeps these rules. A verdict of a load outside the window, which
+is a protocol error, does not change the barrier.
 
 Refetch report
 --------------
@@ -1357,8 +1357,14 @@ outcome table, and that the flush of *v* does not squash. Such a verdict found
 no live token, and its entry is not valid, has another wrap bit or has never
 had a token. The core flushes everything younger than that load, as it would
 without the engine (rule C10). A flush in *v* + 1 does not withdraw the
-report. When the verdicts' ids do not lie within one span of 256
-consecutive ids, the oldest is chosen by the rule of the barrier.
+report. The verdicts whose entry is valid with their wrap bit at the start
+of *v* (loads held in the window) are taken first, so a verdict of a load
+outside the window is reported only when no load of the window is. When
+the verdicts' ids do not lie within one span of 256 consecutive ids, the
+oldest is chosen by the rule of the barrier. A report asks for no flush
+when the id after the reported load is neither in flight nor one past the
+youngest instruction, because a flush must name such an id (see Replay
+flush).
 
 Replay requests
 ---------------
@@ -1571,7 +1577,7 @@ Replay rates and latencies
      - Value
    * - Dispatches, issue reports and verdicts per cycle
      - 4, 6 and 3, never stalled
-   * - Barrier after a mispredict verdict in *v*
+   * - Barrier after a mispredict verdict in *v* of a load with a live token
      - Valid in *v* + 1
    * - First request of a mispredict in *v* whose match marks an entry, the
        thread having no other pending entry

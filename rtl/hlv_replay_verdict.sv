@@ -292,6 +292,7 @@ module hlv_replay_verdict
       logic [NumCandidates-1:0] raise;
       logic [NumCandidates-1:0] behind;
       logic [NumCandidates-1:0] refetch;
+      logic [NumCandidates-1:0] refetch_inside;
       rob_id_t [NumCandidates-1:0] rob_id;
       rob_id_t [NumCandidates-1:0] raise_id;
 
@@ -305,20 +306,26 @@ module hlv_replay_verdict
           !squashed_by(flush_i[thread], barrier_q[thread].rob_id) &&
           (any_pending[thread] || mispredict_in_match[thread]);
 
-      // Raise only for loads held in the window. The id after a load outside it can lie
-      // older than a pending entry, and the select gives a pending entry the wrap bit of its
-      // place behind the barrier.
+      // Raise only for loads with a live token, which are in flight. The id after a load
+      // outside the window or already committed can lie past a pending entry, and the select
+      // gives a pending entry the wrap bit of its place behind the barrier.
       for (int unsigned port = 0; port < NumVerdict; port++) begin
         rob_id[port] = verdict_i[port].rob_id;
         raise_id[port] = next_id(verdict_i[port].rob_id);
-        raise[port] = verdict_take[port] && verdict_in_window[port] &&
-            verdict_i[port].mispredict && verdict_i[port].thread == 1'(thread);
+        raise[port] = verdict_take[port] && lookup_i[port].hit && verdict_i[port].mispredict &&
+            verdict_i[port].thread == 1'(thread);
         refetch[port] = refetch_candidate[port] && verdict_i[port].thread == 1'(thread);
       end
       rob_id[NumVerdict] = '0;
       raise_id[NumVerdict] = barrier_q[thread].rob_id;
       raise[NumVerdict] = barrier_keep[thread];
       refetch[NumVerdict] = 1'b0;
+
+      // Report loads held in the window first, so that a verdict outside it never hides one
+      refetch_inside = refetch & {1'b0, verdict_in_window};
+      if (refetch_inside != '0) begin
+        refetch = refetch_inside;
+      end
 
       // Let the kept barrier win a tie of index. With a full window the barrier can stand at
       // the oldest entry while the youngest load mispredicts, and that load's next id then has
@@ -394,23 +401,22 @@ module hlv_replay_verdict
             free_o[port].token == free_o[other].token));
     end
 
-    // A mispredict of a load in the window raises its thread's barrier in the next cycle, to
-    // the next id or older unless every raising id had an older one
+    // A mispredict of a load with a live token raises its thread's barrier in the next cycle,
+    // to the next id or older unless every raising id had an older one
     for (genvar thread = 0; thread < NumThreads; thread++) begin : g_raise
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          verdict_take[port] && verdict_in_window[port] && verdict_i[port].mispredict &&
+          verdict_take[port] && lookup_i[port].hit && verdict_i[port].mispredict &&
           verdict_i[port].thread == 1'(thread) |=>
           barrier_q[thread].valid);
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          verdict_take[port] && verdict_in_window[port] && verdict_i[port].mispredict &&
+          verdict_take[port] && lookup_i[port].hit && verdict_i[port].mispredict &&
           verdict_i[port].thread == 1'(thread) && |barrier_qualify[thread] |=>
           !hlv_replay_older(next_id($past(verdict_i[port].rob_id)), barrier_q[thread].rob_id,
                             IndexBits));
 
-      // No refetch candidate is older than the report, unless every one had an older one
+      // No candidate of the report is older than the report, unless every one had an older one
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          refetch_candidate[port] && verdict_i[port].thread == 1'(thread) &&
-          |report_qualify[thread] |=>
+          report_candidate[thread][port] && |report_qualify[thread] |=>
           refetch_q[thread].valid &&
           !hlv_replay_older($past(verdict_i[port].rob_id), refetch_q[thread].rob_id, IndexBits));
     end
