@@ -842,15 +842,33 @@ on top of the model's check.
        verdict of the oldest, and a mispredict with the other wrap bit of an
        entry that had a token
    * - ``unordered_refetch_pair``, ``unordered_refetch_three``,
-       ``unordered_refetch_circle``, ``unordered_barrier_kept``,
-       ``unordered_barrier_kept_circle``, ``unordered_barrier_raising_tie``,
-       ``barrier_tie_three_raising``
+       ``unordered_refetch_circle``
      - Mispredicts of loads outside the window, whose ids the age compare
        does not order: two ids on one index, a third id that orders a tie,
-       circles in every port order, and raising ids beside a kept barrier.
-       Each case checks the one barrier and refetch id that the port rule
-       gives. The last test is the legal full-window case, in which three
-       loads mispredict while the barrier stands at the oldest.
+       and circles in every port order. Each case checks the one refetch id
+       that the port rule gives, and that no barrier rises. The circles are
+       repeated with the three loads held in the window past the limit of
+       256 in flight, where the barrier takes the lowest port's id.
+   * - ``unordered_barrier_kept``, ``unordered_barrier_kept_circle``,
+       ``unordered_barrier_raising_tie``, ``barrier_tie_three_raising``
+     - Raising ids beside a kept barrier, the loads held in the window
+       without a token and dispatched past the limit of 256 in flight where
+       the case needs it: a raising id tied with the kept id, a circle with
+       the kept id, and a tied pair of refetch ids of which only the load in
+       the window raises. Each case checks the one barrier and refetch id
+       that the rule gives. The last test is the legal full-window case, in
+       which three loads mispredict while the barrier stands at the oldest.
+   * - ``barrier_outside_window``, ``barrier_outside_past_youngest``,
+       ``barrier_outside_no_barrier``, ``barrier_outside_other_thread``,
+       ``barrier_outside_same_cycle``
+     - Mispredicts of loads outside the window raise no barrier. The first
+       test is the failing case of the rule's change: a mispredict of 0x180,
+       whose index holds 0x080, while the barrier stands at 0x010 for the
+       pending 0x0a0. The others cover ids one past the youngest and beyond
+       with a kept barrier, no barrier at all followed by a mispredict and
+       its dependents, thread 1 beside a pending entry of thread 0, and a
+       load outside the window beside one inside it in one cycle. Each
+       checks the barrier, the refetch id and the request ids cycle by cycle.
    * - ``barrier_split_group_order``, ``barrier_split_sweep``
      - The request order around the barrier's group. The first test works
        the upper and lower parts of the group in turns under refusals, a

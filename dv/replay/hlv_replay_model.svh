@@ -192,8 +192,9 @@ class hlv_replay_model;
   // Oldest of the ids of one cycle, given in verdict port order, with the kept barrier
   // ranking after the ports. A candidate qualifies when no other is older, and the kept id
   // counts as older than a raising id on its index with the other wrap bit. Ids outside one
-  // span of 256 can leave several qualifying, or none in a circle. The lowest qualifying
-  // port is then taken, or the lowest port if none qualifies.
+  // span of 256 (refetch ids of loads outside the window, or raising ids of a core past its
+  // limit of 256 in flight) can leave several qualifying, or none in a circle. The lowest
+  // qualifying port is then taken, or the lowest port if none qualifies.
   function rob_id_t rank_oldest(rob_queue_t ids, bit has_kept, rob_id_t kept);
     rob_queue_t candidates;
     bit is_kept[$];
@@ -681,8 +682,10 @@ class hlv_replay_model;
       stage.had_token = valid_entry && entry_had_token[verdict.thread][index];
       stage.protocol_error = !valid_entry || !entry_predicted[verdict.thread][index];
       next_stage.push_back(stage);
+
+      // Raise the barrier only for a load held in the window; a load outside it has no dependents
       if (verdict.mispredict) begin
-        raise_ids[verdict.thread].push_back(rob_next(verdict.rob_id));
+        if (valid_entry) raise_ids[verdict.thread].push_back(rob_next(verdict.rob_id));
         if (!stage.found && !stage.had_token) refetch_ids[verdict.thread].push_back(verdict.rob_id);
       end
     end

@@ -11,6 +11,7 @@
 `include "hlv_replay_tests_tie.svh"
 `include "hlv_replay_tests_order.svh"
 `include "hlv_replay_tests_split.svh"
+`include "hlv_replay_tests_window.svh"
 
 // Start the directed test of that name and wait for its end; found is 0 for an
 // unknown name. Each test runs in a process of its own, because Verilator inlines a
@@ -96,6 +97,11 @@ task automatic run_directed(string name, output bit found);
     "barrier_tie_three_raising": ;
     "barrier_split_group_order": ;
     "barrier_split_sweep": ;
+    "barrier_outside_window": ;
+    "barrier_outside_past_youngest": ;
+    "barrier_outside_no_barrier": ;
+    "barrier_outside_other_thread": ;
+    "barrier_outside_same_cycle": ;
     default: found = 0;
   endcase
   if (!found) return;
@@ -190,5 +196,10 @@ endtask
 `HLV_REPLAY_DIRECTED(barrier_tie_three_raising)
 `HLV_REPLAY_DIRECTED(barrier_split_group_order)
 `HLV_REPLAY_DIRECTED(barrier_split_sweep)
+`HLV_REPLAY_DIRECTED(barrier_outside_window)
+`HLV_REPLAY_DIRECTED(barrier_outside_past_youngest)
+`HLV_REPLAY_DIRECTED(barrier_outside_no_barrier)
+`HLV_REPLAY_DIRECTED(barrier_outside_other_thread)
+`HLV_REPLAY_DIRECTED(barrier_outside_same_cycle)
 
 `undef HLV_REPLAY_DIRECTED

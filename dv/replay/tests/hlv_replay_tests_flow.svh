@@ -359,7 +359,7 @@ task automatic test_reset_first_cycle();
   expect_credit(0, 0, "refetch-only from the second cycle");
   expect_refetch(0, 1, 7, "verdict of the first cycle");
   expect_refetch(1, 0, 0, "verdict squashed by the flush of the first cycle");
-  expect_barrier(0, 1, 7, "raised by the first cycle's mispredict");
+  expect_barrier(0, 0, 0, "first cycle's mispredict of a load outside the window");
   expect_barrier(1, 0, 0, "squashed");
   advance();
   expect_register(RegCtrl, ReplayCtrlEnable | ReplayCtrlRefetchOnly, "CTRL");

@@ -9,9 +9,20 @@ function automatic string rob_list_text(int robs[$]);
   return {"{", text, "}"};
 endfunction
 
+// Dispatch loads without a prediction, so that each is held in the window and its mispredict
+// still gives a refetch report
+task automatic dispatch_in_window(bit thread, int robs[$]);
+  foreach (robs[i]) begin
+    put_dispatch(thread, robs[i], -1);
+    if (dispatch_used == NumDispatch || i == robs.size() - 1) advance();
+  end
+endtask
+
 // Mispredicts of entries that never had a token, on ports in list order. Every one gives a
-// refetch report and raises the barrier to one past the reported load.
-task automatic refetch_round(bit thread, int robs[$], int oldest, string what);
+// refetch report. Only those held in the window raise the barrier, which then names the
+// instruction after barrier_load.
+task automatic refetch_round(bit thread, int robs[$], int oldest, string what, int barrier_load = -1);
+  bit raised = barrier_load >= 0;
   $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d, expecting 0x%03h", what,
            thread, rob_list_text(robs), now, oldest);
   foreach (robs[i]) put_verdict(thread, robs[i], 1);
@@ -22,17 +33,18 @@ task automatic refetch_round(bit thread, int robs[$], int oldest, string what);
   // Check the report and the barrier of v+1
   advance();
   expect_refetch(thread, 1, oldest, {what, ", v+1"});
-  expect_barrier(thread, 1, oldest, {what, ", v+1"});
+  expect_barrier(thread, raised, barrier_load, {what, ", v+1"});
 
-  // Keep the barrier while the verdicts are in their match cycle
+  // Keep a raised barrier while the verdicts are in their match cycle
   advance();
   expect_refetch(thread, 0, 0, {what, ", v+2, one cycle only"});
-  expect_barrier(thread, 1, oldest, {what, ", v+2, kept"});
+  expect_barrier(thread, raised, barrier_load, {what, ", v+2"});
   advance();
   expect_barrier(thread, 0, 0, {what, ", v+3, nothing pending"});
 endtask
 
-// Two mispredicts on one index with the other wrap bit, which neither compare orders
+// Two mispredicts on one index with the other wrap bit, which neither compare orders. Neither
+// load is held in the window, so no barrier rises.
 task automatic test_unordered_refetch_pair();
   int pair[$];
   start_test("unordered_refetch_pair");
@@ -54,12 +66,14 @@ task automatic test_unordered_refetch_pair();
   expect_counter(1, CntRefetch, 1, "one report per pair");
   expect_counter(0, CntErrors, 4, "two ERR_VERDICT a pair");
   expect_counter(1, CntErrors, 2, "two ERR_VERDICT a pair");
-  expect_counter(0, CntBarrier, 4, "two barrier cycles a pair");
+  expect_counter(0, CntBarrier, 0, "no barrier from loads outside the window");
+  expect_counter(1, CntBarrier, 0, "no barrier from loads outside the window");
   expect_register(RegErrors, error_bit(0, KindVerdict) | error_bit(1, KindVerdict), "ERR_VERDICT");
   finish_test("unordered_refetch_pair");
 endtask
 
-// Three mispredicts of which one pair ties. One id has no older id among the three.
+// Three mispredicts of which one pair ties. One id has no older id among the three. No load
+// is held in the window, so no barrier rises.
 task automatic test_unordered_refetch_three();
   int robs[$];
   start_test("unordered_refetch_three");
@@ -83,11 +97,14 @@ task automatic test_unordered_refetch_three();
   advance_idle(2);
   expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
   expect_counter(0, CntErrors, 18, "three ERR_VERDICT a cycle");
+  expect_counter(0, CntBarrier, 0, "no barrier from loads outside the window");
   finish_test("unordered_refetch_three");
 endtask
 
 // Three mispredicts whose ids compare in a circle, so every one has an older one and the
-// lowest port is taken
+// lowest port is taken. The rounds are run first with no load in the window, and again with
+// all three held in it on their three indices, which puts the thread past its limit of 256
+// in flight. The barrier then takes the lowest port's id by the same rule.
 task automatic test_unordered_refetch_circle();
   int robs[$];
   start_test("unordered_refetch_circle");
@@ -102,19 +119,39 @@ task automatic test_unordered_refetch_circle();
   robs = '{'h0d8, 'h010, 'h1a0};
   refetch_round(1, robs, 'h0d8, "0x0d8, 0x010, 0x1a0");
 
+  // Barrier ids 0x011, 0x0d9 and 0x1a1 compare in the same circle
+  dispatch_in_window(0, '{'h010, 'h0d8, 'h1a0});
+  dispatch_in_window(1, '{'h010, 'h0d8, 'h1a0});
+  robs = '{'h010, 'h0d8, 'h1a0};
+  refetch_round(0, robs, 'h010, "in the window, 0x010, 0x0d8, 0x1a0", 'h010);
+  robs = '{'h0d8, 'h1a0, 'h010};
+  refetch_round(0, robs, 'h0d8, "in the window, 0x0d8, 0x1a0, 0x010", 'h0d8);
+  robs = '{'h1a0, 'h010, 'h0d8};
+  refetch_round(0, robs, 'h1a0, "in the window, 0x1a0, 0x010, 0x0d8", 'h1a0);
+  robs = '{'h0d8, 'h010, 'h1a0};
+  refetch_round(1, robs, 'h0d8, "in the window, 0x0d8, 0x010, 0x1a0", 'h0d8);
+
   advance_idle(2);
-  expect_counter(0, CntRefetch, 3, "one report per cycle of verdicts");
-  expect_counter(1, CntRefetch, 1, "one report per cycle of verdicts");
-  expect_counter(0, CntErrors, 9, "three ERR_VERDICT a cycle");
+  expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
+  expect_counter(1, CntRefetch, 2, "one report per cycle of verdicts");
+  expect_counter(0, CntErrors, 18, "three ERR_VERDICT a cycle");
+  expect_counter(0, CntBarrier, 6, "two barrier cycles per round in the window");
   finish_test("unordered_refetch_circle");
 endtask
 
-// A barrier kept from one cycle of mispredicts meets the next cycle's raising ids
-task automatic kept_round(int robs[$], int barrier_rob, int refetch_rob, string what);
+// A barrier kept from one cycle of mispredicts meets the next cycle's raising ids. First and
+// the loads of window are held in the window without a token, so every mispredict gives a
+// refetch report and raises the barrier. A load on the index of First replaces it in the
+// cycle of First's verdict.
+task automatic kept_round(int robs[$], int window[$], int barrier_rob, int refetch_rob, string what);
   localparam int First = 'h010;
   $display("directed: %s, kept barrier 0x%03h, then mispredicts %s at cycle %0d", what,
            First + 1, rob_list_text(robs), now);
+  put_dispatch(0, First, -1);
+  foreach (window[i]) if ((window[i] & 'hff) != First) put_dispatch(0, window[i], -1);
+  advance();
   put_verdict(0, First, 1);
+  foreach (window[i]) if ((window[i] & 'hff) == First) put_dispatch(0, window[i], -1);
   advance();
   foreach (robs[i]) put_verdict(0, robs[i], 1);
   advance();
@@ -131,12 +168,11 @@ task automatic kept_round(int robs[$], int barrier_rob, int refetch_rob, string 
   expect_barrier(0, 0, 0, {what, ", nothing pending"});
 endtask
 
+// 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011.
 task automatic test_unordered_barrier_kept();
   start_test("unordered_barrier_kept");
-
-  // 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011.
-  kept_round('{'h110, 'h108}, 'h011, 'h108, "kept, 0x110 and 0x108");
-  kept_round('{'h108, 'h110}, 'h011, 'h108, "kept, 0x108 and 0x110");
+  kept_round('{'h110, 'h108}, '{'h110, 'h108}, 'h011, 'h108, "kept, 0x110 and 0x108");
+  kept_round('{'h108, 'h110}, '{'h110, 'h108}, 'h011, 'h108, "kept, 0x108 and 0x110");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 4, "two reports per round");
@@ -145,11 +181,12 @@ task automatic test_unordered_barrier_kept();
 endtask
 
 // 0x00f is older than the kept 0x011, which ranks before 0x111, and 0x111 is older than
-// 0x00f: a circle, so the barrier takes the raising id of port 0
+// 0x00f: a circle, so the barrier takes the raising id of port 0. Loads 0x00e and 0x110 are
+// held in the window together, which puts 259 ids in flight, past the limit of 256.
 task automatic test_unordered_barrier_kept_circle();
   start_test("unordered_barrier_kept_circle");
-  kept_round('{'h110, 'h00e}, 'h111, 'h110, "kept, 0x110 and 0x00e");
-  kept_round('{'h00e, 'h110}, 'h00f, 'h110, "kept, 0x00e and 0x110");
+  kept_round('{'h110, 'h00e}, '{'h110, 'h00e}, 'h111, 'h110, "kept, 0x110 and 0x00e");
+  kept_round('{'h00e, 'h110}, '{'h110, 'h00e}, 'h00f, 'h110, "kept, 0x00e and 0x110");
 
   advance_idle(2);
   expect_counter(0, CntRefetch, 4, "two reports per round");
@@ -157,16 +194,20 @@ task automatic test_unordered_barrier_kept_circle();
   finish_test("unordered_barrier_kept_circle");
 endtask
 
-// Two raising ids tie, and the kept barrier lies between them: 0x1a1 is older than the
-// kept 0x011, and 0x011 than 0x0a1. The two refetch ids tie, so the lower port is taken.
+// Mispredicts of 0x1a0 and 0x0a0 beside the kept barrier 0x011. Only one of the two can be
+// held in the window, so their raising ids never meet. With 0x1a0 in the window, 0x1a1 is
+// older than the kept 0x011 and takes the barrier. With 0x0a0 in the window, 0x0a1 is
+// younger and the kept id stays. The two refetch ids tie, so the lower port is taken.
 task automatic test_unordered_barrier_raising_tie();
   start_test("unordered_barrier_raising_tie");
-  kept_round('{'h1a0, 'h0a0}, 'h1a1, 'h1a0, "kept, 0x1a0 and 0x0a0");
-  kept_round('{'h0a0, 'h1a0}, 'h1a1, 'h0a0, "kept, 0x0a0 and 0x1a0");
+  kept_round('{'h1a0, 'h0a0}, '{'h1a0}, 'h1a1, 'h1a0, "kept, 0x1a0 held and 0x0a0");
+  kept_round('{'h0a0, 'h1a0}, '{'h1a0}, 'h1a1, 'h0a0, "kept, 0x0a0 and 0x1a0 held");
+  kept_round('{'h1a0, 'h0a0}, '{'h0a0}, 'h011, 'h1a0, "kept, 0x1a0 and 0x0a0 held");
+  kept_round('{'h0a0, 'h1a0}, '{'h0a0}, 'h011, 'h0a0, "kept, 0x0a0 held and 0x1a0");
 
   advance_idle(2);
-  expect_counter(0, CntRefetch, 4, "two reports per round");
-  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  expect_counter(0, CntRefetch, 8, "two reports per round");
+  expect_counter(0, CntErrors, 12, "every verdict an ERR_VERDICT");
   finish_test("unordered_barrier_raising_tie");
 endtask
 
