@@ -1124,9 +1124,9 @@ as a protocol error (see `Replay errors and modes`_).
    * - C2
      - After a verdict in cycle *v*, every instruction selected from *v* + 1
        on reads the load's actual value. A load that consumed a prediction
-       commits no earlier than *v* + 1. Every non-void execution of such a
-       load gives exactly one verdict, and a load gets at most one verdict
-       per cycle.
+       commits no earlier than *v* + 1, and gives no verdict after it
+       commits. Every non-void execution of such a load gives exactly one
+       verdict, and a load gets at most one verdict per cycle.
    * - C3
      - After a request accepted in cycle *a*, the instruction counts as not
        executed. Every execution of it selected in or before *a* is void: its
@@ -1168,11 +1168,13 @@ as a protocol error (see `Replay errors and modes`_).
        cycle. No instruction of a thread is dispatched in a cycle in which
        that thread is flushed.
    * - C10
-     - In the cycle in which ``refetch_o[T]`` is valid, the core flushes
-       thread *T* from the instruction after the reported load, unless a flush
-       of that cycle already squashes it, and commits no instruction of *T*
-       younger than that load in that cycle. The load had no token and
-       marked nothing, so it raises no barrier.
+     - In the cycle in which ``refetch_o[T]`` is valid and the reported load
+       is in flight, the core flushes thread *T* from the instruction after
+       it, unless a flush of that cycle already squashes that instruction,
+       and commits no instruction of *T* younger than the load in that
+       cycle. The load had no token and marked nothing, so it raises no
+       barrier. A report of a load that is not in flight follows a
+       protocol error of the core and asks for nothing.
 
 State
 -----
@@ -1311,14 +1313,14 @@ younger than its ROB id may commit. Its ROB id is that of the instruction
 after the oldest mispredicted load that raised it (the load's id plus one,
 modulo 2\ :sup:`RobIndexBits + 1`, so the carry goes into the wrap bit and
 no unused upper bit is set), so the load itself may commit. Only a load
-with a live token raises it. Such a load is in flight, so the id stays
-within 256 of every instruction in flight. The barrier is a register,
+with a live token raises it. Such a load is in flight (rule C2), so the id
+stays within 256 of every instruction in flight. The barrier is a register,
 computed at the end of each cycle *c*:
 
 - A thread keeps its barrier when it is valid in *c*, the flush of *c* does
   not squash its ROB id, and either some entry of *T* is pending at the start
-  of *c* or a mispredict verdict of *T* presented in *c* - 1 is still in its
-  match cycle (not squashed in *c* - 1 or *c*).
+  of *c* or a mispredict verdict of *T* presented in *c* - 1 that found a
+  live token is still in its match cycle (not squashed in *c* - 1 or *c*).
 - Every mispredict verdict of *T* presented in *c* that finds a live token
   of its load in *c* and is not squashed by the flush of *c* raises the
   barrier, whatever its outcome will be. A mispredict that finds no live
@@ -1361,10 +1363,7 @@ report. The verdicts whose entry is valid with their wrap bit at the start
 of *v* (loads held in the window) are taken first, so a verdict of a load
 outside the window is reported only when no load of the window is. When
 the verdicts' ids do not lie within one span of 256 consecutive ids, the
-oldest is chosen by the rule of the barrier. A report asks for no flush
-when the id after the reported load is neither in flight nor one past the
-youngest instruction, because a flush must name such an id (see Replay
-flush).
+oldest is chosen by the rule of the barrier.
 
 Replay requests
 ---------------

@@ -299,8 +299,8 @@ module hlv_replay_verdict
       any_pending[thread] = |pending_i[thread];
       mispredict_in_match[thread] = 1'b0;
       for (int unsigned port = 0; port < NumVerdict; port++) begin
-        mispredict_in_match[thread] |= stage_alive[port] && stage_q[port].mispredict &&
-            stage_q[port].thread == 1'(thread);
+        mispredict_in_match[thread] |= stage_alive[port] && stage_q[port].hit &&
+            stage_q[port].mispredict && stage_q[port].thread == 1'(thread);
       end
       barrier_keep[thread] = barrier_q[thread].valid &&
           !squashed_by(flush_i[thread], barrier_q[thread].rob_id) &&
