@@ -277,7 +277,12 @@ two-stage select and a token table without destinations), and that revision
 was reviewed again before the units were integrated, which found E1 to E8.
 The engine's proofs found E9, and a review of its fix found E10. A review
 of the specification with both fixes found E11 to E15. E11 changed the
-predictor as well, and its test is a top-level test of ``dv/tests``.
+predictor as well, and its test is a top-level test of ``dv/tests``. The
+barrier rule that keeps a verdict of a load outside the window from moving
+the barrier was reviewed twice before its RTL was finished, which found E16
+to E20. Two more cases of that review need a core that gives a verdict
+after its load commits, which rule C2 forbids and the engine cannot see,
+and they are listed as known issues in the README.
 A name in the last column is a test of ``dv/replay/tests_directed.list`` or
 ``dv/replay/tests.list``, run by ``dv/replay/run.sh`` in ``make test``.
 
@@ -514,3 +519,46 @@ A name in the last column is a test of ``dv/replay/tests_directed.list`` or
      - Minor
      - The report is defined as the last row of the outcome table.
      - ``verdict_other_wrap_had_token``
+   * - E16
+     - A refetch report of a load outside the window made a core that
+       follows rule C10 flush from an id outside the span of its
+       instructions. The flush squashed the barrier but not every pending
+       entry, so a pending entry could commit.
+     - Serious
+     - Rule C10: the core flushes only after a reported load that is in
+       flight. A report of a load that is not in flight follows a protocol
+       error of the core and asks for nothing.
+     - ``barrier_outside_window``, whose core presents no flush and checks
+       the request and the barrier
+   * - E17
+     - A mispredict of a load outside the window took the refetch report
+       from a load in flight without a token in the same cycle, because the
+       age compare placed it older, so the load's consumer committed with
+       the predicted value.
+     - Serious
+     - The report takes the loads held in the window first.
+     - ``refetch_window_first``
+   * - E18
+     - A second verdict of a load that had committed, with its entry still
+       valid, raised the barrier behind every instruction in flight. After
+       256 more dispatches a new raising id compared older than it, and a
+       pending entry could commit.
+     - Serious
+     - Only a mispredict that finds a live token of its load raises the
+       barrier. Rule C2 states that a load gives no verdict after it
+       commits.
+     - ``late_verdict_freed_token``, ``no_token_no_barrier``
+   * - E19
+     - The rule that a report of a load not in flight asks for no flush was
+       written in the refetch report section, while rule C10 still asked the
+       core to flush after every report.
+     - Minor
+     - Rule C10 carries the condition, and the sentence was removed.
+     - ``barrier_outside_window``
+   * - E20
+     - A mispredict that found no token kept the barrier through its match
+       cycle, although it marks nothing, so a stream of verdicts outside the
+       window could hold the barrier up.
+     - Minor
+     - The keep term counts only a mispredict that found a live token.
+     - ``keep_needs_token``
