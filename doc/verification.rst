@@ -1195,6 +1195,11 @@ rules of the core:
 - An issue report names an instruction in flight with its own destination
   and sources as above. A verdict names a predicted load that has executed
   since its last verdict, once per cycle at most.
+- Beside these legal verdicts, the core gives stray verdicts, the
+  ``ERR_VERDICT`` case of a load outside the window. A stray verdict
+  (correct or mispredict, on any port, of either thread) names an id that
+  is not in flight, and its entry is not valid with the verdict's wrap bit
+  at the start of the cycle. It changes nothing in the core.
 - The oldest instruction commits once it has executed and has its verdict,
   and only when it is older than the barrier and is neither accepted nor
   squashed in that cycle.
@@ -1253,23 +1258,23 @@ The order task leaves the helpers out.
        the cycle frees. Every live token belongs to exactly one entry that
        holds it by the specification, and a token is freed exactly in the
        cycle in which its load's hold ends (verdict, flush or overwrite).
-     - Pass, 27 s
+     - Pass, 8 s
    * - ``replay_withdraw``
      - k-induction, depth 3
      - A request shown in the cycle in which a flush squashes its entry is
        not shown in the next cycle.
-     - Pass, 16 s
+     - Pass, 4 s
    * - ``replay_barrier``
      - BMC, depth 11
      - Every pending entry is in flight, is at or younger than a valid
        barrier of its thread and is shown by its own ROB id. Nothing pending
        commits.
-     - Pass, 287 s
+     - Pass, 108 s
    * - ``replay_rename``
      - BMC, depth 5
      - The two rules of the register table's outputs that the barrier task
        assumes
-     - Pass, 81 s. Five steps reach dispatches that read live tokens but
+     - Pass, 27 s. Five steps reach dispatches that read live tokens but
        no stale register, so the second rule is not exercised.
    * - ``replay_select_order``
      - PDR
@@ -1284,10 +1289,11 @@ The order task leaves the helpers out.
 
 The cover tasks reach a token freed by a counted verdict in each thread, by
 a flush and by an overwrite, a grant in a cycle that frees a token, pending
-entries in both threads, a commit under a raised barrier, a request of an
-entry squashed in its cycle, requests of both threads in one cycle, the
-oldest entry shown after a cycle without, and an entry shown after waiting
-three cycles (``replay_cover``, ``replay_select_cover``).
+entries in both threads, a commit under a raised barrier, a stray mispredict
+on the index of an entry in flight while its thread has a pending entry, a
+request of an entry squashed in its cycle, requests of both threads in one
+cycle, the oldest entry shown after a cycle without, and an entry shown
+after waiting three cycles (``replay_cover``, ``replay_select_cover``).
 
 Before the fix of design review E9, the barrier task failed on a fault of
 ``hlv_replay_verdict``. When a thread

@@ -290,17 +290,28 @@ module hlv_formal_replay_top
     end
   end
 
-  // Give verdicts only for executions of predicted loads that still await one
+  // Give verdicts for executions of predicted loads that still await one, and stray verdicts.
+  // A stray verdict names no instruction in flight, and its entry is not valid with the
+  // verdict's wrap bit, so it is the protocol error of a load outside the window.
+  logic [NumVerdict-1:0] verdict_stray;
+
   always_comb begin
     for (int unsigned port = 0; port < NumVerdict; port++) begin
       hlv_replay_verdict_t verdict;
+      index_t index;
       verdict = verdict_i[port];
+      index = index_of(verdict.rob_id);
+      verdict_stray[port] = verdict.valid && !in_flight(verdict.thread, id_of(verdict.rob_id));
       if (verdict.valid) begin
         assume (ready && rst_ni);
         assume (upper_zero(verdict.rob_id));
-        assume (in_flight(verdict.thread, id_of(verdict.rob_id)));
-        assume (predicted_q[verdict.thread][index_of(verdict.rob_id)]);
-        assume (awaiting_q[verdict.thread][index_of(verdict.rob_id)]);
+        if (verdict_stray[port]) begin
+          assume (!(u_top.u_window.valid_q[verdict.thread][index] &&
+                    u_top.u_window.wrap_q[verdict.thread][index] == verdict.rob_id[IndexBits]));
+        end else begin
+          assume (predicted_q[verdict.thread][index]);
+          assume (awaiting_q[verdict.thread][index]);
+        end
         for (int unsigned other = 0; other < port; other++) begin
           assume (!(verdict_i[other].valid && verdict_i[other].thread == verdict.thread &&
                     verdict_i[other].rob_id == verdict.rob_id));
@@ -368,7 +379,7 @@ module hlv_formal_replay_top
 
     // Clear the awaited verdicts, then mark new executions
     for (int unsigned port = 0; port < NumVerdict; port++) begin
-      if (verdict_i[port].valid) begin
+      if (verdict_i[port].valid && !verdict_stray[port]) begin
         awaiting_d[verdict_i[port].thread][index_of(verdict_i[port].rob_id)] = 1'b0;
       end
     end
@@ -498,16 +509,20 @@ module hlv_formal_replay_top
     end
   end
 
+  logic [NumVerdict-1:0] stage_stray_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q  <= '0;
       stage_q <= '0;
+      stage_stray_q <= '0;
     end else begin
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         held_q[thread] <= (held_q[thread] & ~release_token[thread] & ~written[thread]) |
             written_grant[thread];
       end
       stage_q <= stage_d;
+      stage_stray_q <= verdict_stray;
     end
   end
 
@@ -658,8 +673,8 @@ module hlv_formal_replay_top
 
 
   // Invariants behind the barrier: vectors name live tokens of older loads, a live token's
-  // load is in flight, a mispredict in its match cycle is under the barrier, and the barrier
-  // lies within the ROB
+  // load is in flight, a mispredict that found a token is under the barrier in its match
+  // cycle, and the barrier lies within the ROB
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_help
     for (genvar token = 0; token < Tokens; token++) begin : g_token
       a_help_token_in_flight :
@@ -684,12 +699,15 @@ module hlv_formal_replay_top
          offset_of(thread, id_of(barrier[thread].rob_id)) <= count[thread]));
   end
 
+  // A stray verdict in its match cycle found no token
   for (genvar port = 0; port < NumVerdict; port++) begin : g_help_stage
     a_help_stage :
     assert property (@(posedge clk_i) !rst_ni || !u_top.u_window.u_verdict.stage_q[port].valid ||
-        (in_flight(u_top.u_window.u_verdict.stage_q[port].thread,
+        (stage_stray_q[port] && !u_top.u_window.u_verdict.stage_q[port].hit) ||
+        (!stage_stray_q[port] && in_flight(u_top.u_window.u_verdict.stage_q[port].thread,
                    id_of(u_top.u_window.u_verdict.stage_q[port].rob_id)) &&
-         (!u_top.u_window.u_verdict.stage_q[port].mispredict ||
+         (!(u_top.u_window.u_verdict.stage_q[port].mispredict &&
+            u_top.u_window.u_verdict.stage_q[port].hit) ||
           (barrier[u_top.u_window.u_verdict.stage_q[port].thread].valid &&
            offset_of(u_top.u_window.u_verdict.stage_q[port].thread,
                      id_of(barrier[u_top.u_window.u_verdict.stage_q[port].thread].rob_id)) <=
@@ -757,6 +775,11 @@ module hlv_formal_replay_top
 
   c_commit_barrier :
   cover property (@(posedge clk_i) rst_ni && commit[0] && barrier[0].valid);
+
+  c_stray_pending :
+  cover property (@(posedge clk_i) rst_ni && verdict_stray[0] && verdict_i[0].mispredict &&
+      u_top.pending[verdict_i[0].thread] != '0 &&
+      u_top.u_window.valid_q[verdict_i[0].thread][index_of(verdict_i[0].rob_id)]);
 
   c_request_withdrawn :
   cover property (@(posedge clk_i) rst_ni && squashed_shown_q[0].valid);
