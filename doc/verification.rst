@@ -821,7 +821,9 @@ on top of the model's check.
    * - ``no_free_token``, ``verdict_without_token``, ``verdict_after_free``,
        ``slot_reuse_live_token``
      - No free token, a verdict of an entry that never had a token, verdicts
-       dropped as freed, a slot reused while its token is live
+       dropped as freed, a slot reused while its token is live. A mispredict
+       that finds no live token raises no barrier, and a second verdict in
+       the match cycle of the first, which still finds the token, does
    * - ``disable_under_traffic``, ``refetch_only_under_traffic``
      - Mode changes under traffic
    * - ``hold_both_threads``
@@ -847,17 +849,23 @@ on top of the model's check.
        does not order: two ids on one index, a third id that orders a tie,
        and circles in every port order. Each case checks the one refetch id
        that the port rule gives, and that no barrier rises. The circles are
-       repeated with the three loads held in the window past the limit of
-       256 in flight, where the barrier takes the lowest port's id.
+       repeated with the three loads held in the window without a token,
+       which gives the same report and no barrier, and with the three
+       holding tokens past the limit of 256 in flight, where the barrier
+       takes the lowest port's id and no report is given.
    * - ``unordered_barrier_kept``, ``unordered_barrier_kept_circle``,
        ``unordered_barrier_raising_tie``, ``barrier_tie_three_raising``
-     - Raising ids beside a kept barrier, the loads held in the window
-       without a token and dispatched past the limit of 256 in flight where
-       the case needs it: a raising id tied with the kept id, a circle with
-       the kept id, and a tied pair of refetch ids of which only the load in
-       the window raises. Each case checks the one barrier and refetch id
-       that the rule gives. The last test is the legal full-window case, in
-       which three loads mispredict while the barrier stands at the oldest.
+     - Raising ids of loads with live tokens beside a barrier kept for a
+       pending consumer: a raising id tied with the kept id, at 256 in
+       flight, and a circle with the kept id, which only a core past the
+       limit of 256 can give. Two raising ids on one index cannot meet,
+       because a dispatch on the index frees the other load's token, so the
+       third test holds one load of the pair with a token and checks that
+       the other gives the refetch report. Each case checks the one barrier
+       and refetch id that the rule gives, and the barrier's fall after the
+       consumer's acceptance. The last test is the legal full-window case,
+       in which three loads mispredict while the barrier stands at the
+       oldest.
    * - ``barrier_outside_window``, ``barrier_outside_past_youngest``,
        ``barrier_outside_no_barrier``, ``barrier_outside_other_thread``,
        ``barrier_outside_same_cycle``
@@ -867,8 +875,21 @@ on top of the model's check.
        pending 0x0a0. The others cover ids one past the youngest and beyond
        with a kept barrier, no barrier at all followed by a mispredict and
        its dependents, thread 1 beside a pending entry of thread 0, and a
-       load outside the window beside one inside it in one cycle. Each
-       checks the barrier, the refetch id and the request ids cycle by cycle.
+       load outside the window beside a load with a token in one cycle, then
+       beside a load of the window without a token, which raises nothing and
+       takes the report. Each checks the barrier, the refetch id and the
+       request ids cycle by cycle.
+   * - ``refetch_window_first``, ``keep_needs_token``,
+       ``no_token_no_barrier``, ``late_verdict_freed_token``
+     - Mispredicts that find no live token. A load of the window without a
+       token is reported ahead of an older id outside the window on a lower
+       port, and neither raises. A barrier kept only by a pending entry falls
+       two cycles after the entry's acceptance although a mispredict without
+       a token arrives in the acceptance cycle. A load beyond credit raises
+       nothing alone, beside a younger load with a token in the same cycle
+       and in the cycle after one, whose barrier alone is seen. A late
+       mispredict of a load whose token a counted verdict freed is dropped
+       and raises nothing.
    * - ``barrier_split_group_order``, ``barrier_split_sweep``
      - The request order around the barrier's group. The first test works
        the upper and lower parts of the group in turns under refusals, a
@@ -884,6 +905,16 @@ on top of the model's check.
        or after a group behind it, two groups behind the barrier's group are
        the first two ranges, and thread 1 holds all its tokens and all four
        request slots.
+
+A failing test listed in ``dv/replay/known_issues.list`` is reported but not
+counted. ``unordered_barrier_kept_circle`` is listed there. After its first
+round moves the barrier to 0x111 while the consumer 0x011 is pending, the
+engine presents that entry as 0x111, with the barrier's wrap bit instead of
+its own, so the model's request check and the request assertion of
+``hlv_replay_props`` fail and the test stops. The case needs 259
+instructions in flight, past the limit of 256, so a core that keeps the
+rules never meets it. The second round of the test (barrier 0x00f) does not
+run.
 
 .. list-table:: Rates and latencies measured by the directed tests (``make test``)
    :header-rows: 1

@@ -192,9 +192,9 @@ class hlv_replay_model;
   // Oldest of the ids of one cycle, given in verdict port order, with the kept barrier
   // ranking after the ports. A candidate qualifies when no other is older, and the kept id
   // counts as older than a raising id on its index with the other wrap bit. Ids outside one
-  // span of 256 (refetch ids of loads outside the window, or raising ids of a core past its
-  // limit of 256 in flight) can leave several qualifying, or none in a circle. The lowest
-  // qualifying port is then taken, or the lowest port if none qualifies.
+  // span of 256 (refetch ids of loads outside the window, or ids of a core that breaks its
+  // rules) can leave several qualifying, or none in a circle. The lowest qualifying port is
+  // then taken, or the lowest port if none qualifies.
   function rob_id_t rank_oldest(rob_queue_t ids, bit has_kept, rob_id_t kept);
     rob_queue_t candidates;
     bit is_kept[$];
@@ -529,6 +529,7 @@ class hlv_replay_model;
     verdict_stage_t next_stage[$];
     rob_queue_t raise_ids[NumThreads];
     rob_queue_t refetch_ids[NumThreads];
+    rob_queue_t refetch_window_ids[NumThreads];
     int unsigned pending_before[NumThreads];
     bit shown[NumThreads][MaxEntries];
     int unsigned credit[NumThreads];
@@ -546,6 +547,7 @@ class hlv_replay_model;
       mispredicted[t] = '0;
       raise_ids[t].delete();
       refetch_ids[t].delete();
+      refetch_window_ids[t].delete();
       credit[t] = credit_value(t);
       pending_before[t] = 0;
       for (int i = 0; i < NumCounters; i++) events[t][i] = 0;
@@ -683,10 +685,13 @@ class hlv_replay_model;
       stage.protocol_error = !valid_entry || !entry_predicted[verdict.thread][index];
       next_stage.push_back(stage);
 
-      // Raise the barrier only for a load held in the window; a load outside it has no dependents
+      // Raise the barrier only for a load with a live token, since no other marks anything
       if (verdict.mispredict) begin
-        if (valid_entry) raise_ids[verdict.thread].push_back(rob_next(verdict.rob_id));
-        if (!stage.found && !stage.had_token) refetch_ids[verdict.thread].push_back(verdict.rob_id);
+        if (stage.found) raise_ids[verdict.thread].push_back(rob_next(verdict.rob_id));
+        if (!stage.found && !stage.had_token) begin
+          if (valid_entry) refetch_window_ids[verdict.thread].push_back(verdict.rob_id);
+          else refetch_ids[verdict.thread].push_back(verdict.rob_id);
+        end
       end
     end
 
@@ -867,7 +872,7 @@ class hlv_replay_model;
       bit in_match;
       in_match = 0;
       foreach (match_stage[j])
-        if (match_stage[j].thread == t && match_stage[j].mispredict &&
+        if (match_stage[j].thread == t && match_stage[j].mispredict && match_stage[j].found &&
             !squashed(flush_valid[t], flush_rob[t], match_stage[j].rob_id))
           in_match = 1;
       keep = barrier_valid[t] && !squashed(flush_valid[t], flush_rob[t], barrier_rob[t]) &&
@@ -886,8 +891,10 @@ class hlv_replay_model;
       range_count[t] = next_range_count[t];
       range_low[t] = next_range_low[t];
       range_high[t] = next_range_high[t];
-      refetch_valid[t] = refetch_ids[t].size() != 0;
-      if (refetch_valid[t]) refetch_rob[t] = rank_oldest(refetch_ids[t], 0, '0);
+      // Report loads held in the window ahead of loads outside it
+      refetch_valid[t] = refetch_window_ids[t].size() != 0 || refetch_ids[t].size() != 0;
+      if (refetch_window_ids[t].size() != 0) refetch_rob[t] = rank_oldest(refetch_window_ids[t], 0, '0);
+      else if (refetch_ids[t].size() != 0) refetch_rob[t] = rank_oldest(refetch_ids[t], 0, '0);
     end
     match_stage = next_stage;
     priority_thread = !priority_thread;

@@ -102,6 +102,10 @@ task automatic run_directed(string name, output bit found);
     "barrier_outside_no_barrier": ;
     "barrier_outside_other_thread": ;
     "barrier_outside_same_cycle": ;
+    "refetch_window_first": ;
+    "keep_needs_token": ;
+    "no_token_no_barrier": ;
+    "late_verdict_freed_token": ;
     default: found = 0;
   endcase
   if (!found) return;
@@ -201,5 +205,9 @@ endtask
 `HLV_REPLAY_DIRECTED(barrier_outside_no_barrier)
 `HLV_REPLAY_DIRECTED(barrier_outside_other_thread)
 `HLV_REPLAY_DIRECTED(barrier_outside_same_cycle)
+`HLV_REPLAY_DIRECTED(refetch_window_first)
+`HLV_REPLAY_DIRECTED(keep_needs_token)
+`HLV_REPLAY_DIRECTED(no_token_no_barrier)
+`HLV_REPLAY_DIRECTED(late_verdict_freed_token)
 
 `undef HLV_REPLAY_DIRECTED

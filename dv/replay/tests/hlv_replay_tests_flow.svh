@@ -55,15 +55,16 @@ task automatic test_no_free_token();
   put_issue(0, 16);
   advance();
 
-  // Its mispredict gives a refetch report and raises the barrier
+  // Its mispredict gives a refetch report and, finding no token, raises no barrier
   put_verdict(0, 16, 1);
   advance();
+  expect_barrier(0, 0, 0, "v");
   advance();
   expect_refetch(0, 1, 16, "v+1");
-  expect_barrier(0, 1, 16, "v+1");
+  expect_barrier(0, 0, 0, "v+1");
   advance();
   expect_refetch(0, 0, 0, "v+2");
-  expect_barrier(0, 1, 16, "v+2");
+  expect_barrier(0, 0, 0, "v+2");
   advance();
   expect_barrier(0, 0, 0, "v+3");
   expect_credit(0, 0, "no token freed");
@@ -71,6 +72,7 @@ task automatic test_no_free_token();
   expect_counter(0, CntNoToken, 1, "no token");
   expect_counter(0, CntRefetch, 1, "refetch report");
   expect_counter(0, CntMispredicted, 0, "not counted as a mispredict");
+  expect_counter(0, CntBarrier, 0, "no barrier cycle");
   expect_counter(0, CntErrors, 1, "one protocol error");
   expect_counter(1, CntErrors, 0, "other thread");
   expect_register(RegErrors, error_bit(0, KindNoCredit), "no ERR_VERDICT for a predicted load");
@@ -91,7 +93,9 @@ task automatic test_verdict_without_token();
   advance();
   advance();
   expect_refetch(0, 1, 30, "not predicted");
+  expect_barrier(0, 0, 0, "no token, no barrier");
   advance();
+  expect_barrier(0, 0, 0, "no token, nothing kept");
   expect_refetch(0, 0, 0, "one cycle only");
   expect_register(RegErrors, error_bit(0, KindVerdict), "ERR_VERDICT");
   write_register(RegErrors, '1);
@@ -109,6 +113,7 @@ task automatic test_verdict_without_token();
   advance();
   advance();
   expect_refetch(1, 1, 77, "invalid entry");
+  expect_barrier(1, 0, 0, "invalid entry, no barrier");
   expect_refetch(0, 0, 0, "other thread");
   expect_register(RegErrors, error_bit(0, KindVerdict) | error_bit(1, KindVerdict),
                   "ERR_VERDICT of thread 1");
@@ -119,12 +124,14 @@ task automatic test_verdict_without_token();
   advance();
   advance();
   expect_refetch(0, 1, 33, "oldest of two");
+  expect_barrier(0, 0, 0, "two without a token, no barrier");
 
   // Wrong wrap bit
   put_verdict(0, 256 + 30, 1);
   advance();
   advance();
   expect_refetch(0, 1, 256 + 30, "other wrap bit");
+  expect_barrier(0, 0, 0, "other wrap bit, no barrier");
 
   // A flush in v+1 does not withdraw the report
   put_verdict(0, 30, 1);
@@ -137,6 +144,8 @@ task automatic test_verdict_without_token();
   expect_counter(1, CntRefetch, 1, "refetch reports of thread 1");
   expect_counter(0, CntMispredicted, 0, "nothing counted");
   expect_counter(0, CntCorrect, 0, "nothing counted");
+  expect_counter(0, CntBarrier, 0, "no barrier cycle");
+  expect_counter(1, CntBarrier, 0, "no barrier cycle");
   finish_test("verdict_without_token");
 endtask
 
@@ -359,7 +368,7 @@ task automatic test_reset_first_cycle();
   expect_credit(0, 0, "refetch-only from the second cycle");
   expect_refetch(0, 1, 7, "verdict of the first cycle");
   expect_refetch(1, 0, 0, "verdict squashed by the flush of the first cycle");
-  expect_barrier(0, 0, 0, "first cycle's mispredict of a load outside the window");
+  expect_barrier(0, 0, 0, "first cycle's mispredict finds no token");
   expect_barrier(1, 0, 0, "squashed");
   advance();
   expect_register(RegCtrl, ReplayCtrlEnable | ReplayCtrlRefetchOnly, "CTRL");
@@ -406,18 +415,23 @@ task automatic test_verdict_after_free();
   advance();
   expect_barrier(0, 0, 0, "v+4, nothing pending");
 
-  // A third verdict finds no live token; the entry had one
+  // A third verdict finds no live token; the entry had one, and nothing is raised
   advance_idle(4);
   put_verdict(0, 60, 1);
   advance();
+  expect_barrier(0, 0, 0, "third verdict, v");
   advance();
   expect_refetch(0, 0, 0, "entry had a token");
+  expect_barrier(0, 0, 0, "third verdict, v+1, no live token");
+  advance();
+  expect_barrier(0, 0, 0, "third verdict, v+2");
   advance_idle(6, '1);
   expect_never_shown(0, 61, "consumer of dropped verdicts");
   expect_counter(0, CntCorrect, 1, "first verdict");
   expect_counter(0, CntDroppedFreed, 2, "dropped as freed");
   expect_counter(0, CntMispredicted, 0, "no mispredict counted");
   expect_counter(0, CntRefetch, 0, "no refetch report");
+  expect_counter(0, CntBarrier, 2, "barrier cycles of the second verdict only");
   expect_register(RegErrors, 0, "dropped verdicts are no protocol error");
   finish_test("verdict_after_free");
 endtask

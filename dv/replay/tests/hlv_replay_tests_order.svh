@@ -9,22 +9,23 @@ function automatic string rob_list_text(int robs[$]);
   return {"{", text, "}"};
 endfunction
 
-// Dispatch loads without a prediction, so that each is held in the window and its mispredict
-// still gives a refetch report
-task automatic dispatch_in_window(bit thread, int robs[$]);
+// Dispatch loads four a cycle, held in the window. Loads without a prediction give a refetch
+// report on a mispredict, and loads with a prediction take a token each.
+task automatic dispatch_in_window(bit thread, int robs[$], bit predicted = 0);
   foreach (robs[i]) begin
-    put_dispatch(thread, robs[i], -1);
+    put_dispatch(thread, robs[i], -1, predicted);
     if (dispatch_used == NumDispatch || i == robs.size() - 1) advance();
   end
 endtask
 
-// Mispredicts of entries that never had a token, on ports in list order. Every one gives a
-// refetch report. Only those held in the window raise the barrier, which then names the
-// instruction after barrier_load.
+// Mispredicts on ports in list order. Loads without a token give a refetch report that
+// names oldest (none when oldest is negative), and loads with a live token raise the barrier
+// to the instruction after barrier_load.
 task automatic refetch_round(bit thread, int robs[$], int oldest, string what, int barrier_load = -1);
   bit raised = barrier_load >= 0;
-  $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d, expecting 0x%03h", what,
-           thread, rob_list_text(robs), now, oldest);
+  bit reported = oldest >= 0;
+  $display("directed: %s, T%0d mispredicts %s on ports 0 up at cycle %0d", what, thread,
+           rob_list_text(robs), now);
   foreach (robs[i]) put_verdict(thread, robs[i], 1);
   advance();
   expect_refetch(thread, 0, 0, {what, ", verdict cycle"});
@@ -32,7 +33,7 @@ task automatic refetch_round(bit thread, int robs[$], int oldest, string what, i
 
   // Check the report and the barrier of v+1
   advance();
-  expect_refetch(thread, 1, oldest, {what, ", v+1"});
+  expect_refetch(thread, reported, reported ? oldest : 0, {what, ", v+1"});
   expect_barrier(thread, raised, barrier_load, {what, ", v+1"});
 
   // Keep a raised barrier while the verdicts are in their match cycle
@@ -44,7 +45,7 @@ task automatic refetch_round(bit thread, int robs[$], int oldest, string what, i
 endtask
 
 // Two mispredicts on one index with the other wrap bit, which neither compare orders. Neither
-// load is held in the window, so no barrier rises.
+// load has a token, so no barrier rises.
 task automatic test_unordered_refetch_pair();
   int pair[$];
   start_test("unordered_refetch_pair");
@@ -66,14 +67,14 @@ task automatic test_unordered_refetch_pair();
   expect_counter(1, CntRefetch, 1, "one report per pair");
   expect_counter(0, CntErrors, 4, "two ERR_VERDICT a pair");
   expect_counter(1, CntErrors, 2, "two ERR_VERDICT a pair");
-  expect_counter(0, CntBarrier, 0, "no barrier from loads outside the window");
-  expect_counter(1, CntBarrier, 0, "no barrier from loads outside the window");
+  expect_counter(0, CntBarrier, 0, "no barrier from loads without a token");
+  expect_counter(1, CntBarrier, 0, "no barrier from loads without a token");
   expect_register(RegErrors, error_bit(0, KindVerdict) | error_bit(1, KindVerdict), "ERR_VERDICT");
   finish_test("unordered_refetch_pair");
 endtask
 
 // Three mispredicts of which one pair ties. One id has no older id among the three. No load
-// is held in the window, so no barrier rises.
+// has a token, so no barrier rises.
 task automatic test_unordered_refetch_three();
   int robs[$];
   start_test("unordered_refetch_three");
@@ -97,16 +98,18 @@ task automatic test_unordered_refetch_three();
   advance_idle(2);
   expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
   expect_counter(0, CntErrors, 18, "three ERR_VERDICT a cycle");
-  expect_counter(0, CntBarrier, 0, "no barrier from loads outside the window");
+  expect_counter(0, CntBarrier, 0, "no barrier from loads without a token");
   finish_test("unordered_refetch_three");
 endtask
 
 // Three mispredicts whose ids compare in a circle, so every one has an older one and the
-// lowest port is taken. The rounds are run first with no load in the window, and again with
-// all three held in it on their three indices, which puts the thread past its limit of 256
-// in flight. The barrier then takes the lowest port's id by the same rule.
+// lowest port is taken. The rounds run first with no load in the window, then with the three
+// held in it without a token, and last with the three holding tokens. Loads 0x010, 0x0d8 and
+// 0x1a0 in flight together put the thread past its limit of 256, the only way their barrier
+// ids 0x011, 0x0d9 and 0x1a1 can meet. The barrier then takes the lowest port's id.
 task automatic test_unordered_refetch_circle();
   int robs[$];
+  int circle[$] = '{'h010, 'h0d8, 'h1a0};
   start_test("unordered_refetch_circle");
 
   // 0x010 before 0x0d8 before 0x1a0 before 0x010, in each rotation
@@ -119,95 +122,157 @@ task automatic test_unordered_refetch_circle();
   robs = '{'h0d8, 'h010, 'h1a0};
   refetch_round(1, robs, 'h0d8, "0x0d8, 0x010, 0x1a0");
 
-  // Barrier ids 0x011, 0x0d9 and 0x1a1 compare in the same circle
-  dispatch_in_window(0, '{'h010, 'h0d8, 'h1a0});
-  dispatch_in_window(1, '{'h010, 'h0d8, 'h1a0});
+  // Held in the window without a token: the report takes the same pick, and nothing is raised
+  dispatch_in_window(0, circle);
+  dispatch_in_window(1, circle);
   robs = '{'h010, 'h0d8, 'h1a0};
-  refetch_round(0, robs, 'h010, "in the window, 0x010, 0x0d8, 0x1a0", 'h010);
+  refetch_round(0, robs, 'h010, "in the window, 0x010, 0x0d8, 0x1a0");
   robs = '{'h0d8, 'h1a0, 'h010};
-  refetch_round(0, robs, 'h0d8, "in the window, 0x0d8, 0x1a0, 0x010", 'h0d8);
+  refetch_round(0, robs, 'h0d8, "in the window, 0x0d8, 0x1a0, 0x010");
   robs = '{'h1a0, 'h010, 'h0d8};
-  refetch_round(0, robs, 'h1a0, "in the window, 0x1a0, 0x010, 0x0d8", 'h1a0);
+  refetch_round(0, robs, 'h1a0, "in the window, 0x1a0, 0x010, 0x0d8");
   robs = '{'h0d8, 'h010, 'h1a0};
-  refetch_round(1, robs, 'h0d8, "in the window, 0x0d8, 0x010, 0x1a0", 'h0d8);
+  refetch_round(1, robs, 'h0d8, "in the window, 0x0d8, 0x010, 0x1a0");
+
+  // Loads with tokens, dispatched afresh for each round: barrier ids in the same circle
+  dispatch_in_window(0, circle, 1);
+  robs = '{'h010, 'h0d8, 'h1a0};
+  refetch_round(0, robs, -1, "tokens, 0x010, 0x0d8, 0x1a0", 'h010);
+  dispatch_in_window(0, circle, 1);
+  robs = '{'h0d8, 'h1a0, 'h010};
+  refetch_round(0, robs, -1, "tokens, 0x0d8, 0x1a0, 0x010", 'h0d8);
+  dispatch_in_window(0, circle, 1);
+  robs = '{'h1a0, 'h010, 'h0d8};
+  refetch_round(0, robs, -1, "tokens, 0x1a0, 0x010, 0x0d8", 'h1a0);
+  dispatch_in_window(1, circle, 1);
+  robs = '{'h0d8, 'h010, 'h1a0};
+  refetch_round(1, robs, -1, "tokens, 0x0d8, 0x010, 0x1a0", 'h0d8);
 
   advance_idle(2);
-  expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts");
-  expect_counter(1, CntRefetch, 2, "one report per cycle of verdicts");
-  expect_counter(0, CntErrors, 18, "three ERR_VERDICT a cycle");
-  expect_counter(0, CntBarrier, 6, "two barrier cycles per round in the window");
+  expect_counter(0, CntRefetch, 6, "one report per cycle of verdicts without a token");
+  expect_counter(1, CntRefetch, 2, "one report per cycle of verdicts without a token");
+  expect_counter(0, CntErrors, 18, "ERR_VERDICT of every verdict without a token");
+  expect_counter(1, CntErrors, 6, "ERR_VERDICT of every verdict without a token");
+  expect_counter(0, CntMispredicted, 9, "every load with a token");
+  expect_counter(1, CntMispredicted, 3, "every load with a token");
+  expect_counter(0, CntBarrier, 6, "two barrier cycles per round with tokens");
+  expect_counter(1, CntBarrier, 2, "two barrier cycles per round with tokens");
   finish_test("unordered_refetch_circle");
 endtask
 
-// A barrier kept from one cycle of mispredicts meets the next cycle's raising ids. First and
-// the loads of window are held in the window without a token, so every mispredict gives a
-// refetch report and raises the barrier. A load on the index of First replaces it in the
-// cycle of First's verdict.
-task automatic kept_round(int robs[$], int window[$], int barrier_rob, int refetch_rob, string what);
+// A barrier kept for a pending consumer meets the raising ids of loads with live tokens. Load
+// First (0x010) and its consumer are issued, and the mispredict of First raises 0x011 and
+// marks the consumer, whose requests are refused. Loads of older are dispatched with tokens
+// before First, and loads of younger in First's match cycle, when First may commit and its
+// index be reused. Then robs mispredict on ports in list order: loads of older and younger
+// raise, every other id finds no token and gives a refetch report (refetch_rob, or none when
+// negative). The barrier must name barrier_rob until the consumer is accepted.
+task automatic kept_round(int robs[$], int older[$], int younger[$], int barrier_rob,
+                          int refetch_rob, string what);
   localparam int First = 'h010;
+  localparam int Consumer = 'h011;
+  localparam int FirstRegister = 60;
+  int unsigned accepted_before;
+  bit accepted;
   $display("directed: %s, kept barrier 0x%03h, then mispredicts %s at cycle %0d", what,
            First + 1, rob_list_text(robs), now);
-  put_dispatch(0, First, -1);
-  foreach (window[i]) if ((window[i] & 'hff) != First) put_dispatch(0, window[i], -1);
+  accepted_before = times_accepted(0, Consumer);
+  foreach (older[i]) put_dispatch(0, older[i], FirstRegister + 2 + i, 1);
+  put_dispatch(0, First, FirstRegister, 1);
+  put_dispatch(0, Consumer, FirstRegister + 1, 0, FirstRegister);
   advance();
+  put_issue(0, First);
+  put_issue(0, Consumer);
+  advance();
+
+  // Mispredict First in v0, dispatch the younger loads in its match cycle
   put_verdict(0, First, 1);
-  foreach (window[i]) if ((window[i] & 'hff) == First) put_dispatch(0, window[i], -1);
   advance();
-  foreach (robs[i]) put_verdict(0, robs[i], 1);
+  foreach (younger[i]) put_dispatch(0, younger[i], FirstRegister + 4 + i, 1);
   advance();
-  expect_barrier(0, 1, First, {what, ", barrier of the first mispredict"});
-  expect_refetch(0, 1, First, {what, ", report of the first mispredict"});
+  expect_barrier(0, 1, First, {what, ", barrier of First"});
+  expect_refetch(0, 0, 0, {what, ", First had a token"});
+  check(model.is_pending(0, Consumer), {what, ": consumer not pending after First's match"});
 
   // Rank the raising ids with the kept one
+  foreach (robs[i]) put_verdict(0, robs[i], 1);
   advance();
-  expect_barrier_id(barrier_rob, {what, ", barrier after the second cycle"});
-  expect_refetch(0, 1, refetch_rob, {what, ", report of the second cycle"});
+  expect_barrier(0, 1, First, {what, ", verdict cycle"});
   advance();
-  expect_barrier_id(barrier_rob, {what, ", match cycle of the second"});
+  expect_barrier_id(barrier_rob, {what, ", v+1"});
+  expect_refetch(0, refetch_rob >= 0, refetch_rob >= 0 ? refetch_rob : 0, {what, ", v+1"});
   advance();
-  expect_barrier(0, 0, 0, {what, ", nothing pending"});
+  expect_barrier_id(barrier_rob, {what, ", v+2, consumer pending"});
+  expect_refetch(0, 0, 0, {what, ", v+2"});
+
+  // Accept the consumer; the barrier is kept in a+1 and falls in a+2
+  accepted = 0;
+  for (int k = 0; k < 4 && !accepted; k++) begin
+    put_ready('1);
+    advance();
+    expect_barrier_id(barrier_rob, $sformatf("%s, acceptance cycle %0d", what, k));
+    expect_only_request(0, Consumer, $sformatf("%s, acceptance cycle %0d", what, k));
+    accepted = shows(0, Consumer);
+  end
+  check(accepted, {what, ": consumer not shown in four cycles"});
+  advance();
+  expect_barrier_id(barrier_rob, {what, ", a+1"});
+  advance();
+  expect_barrier(0, 0, 0, {what, ", a+2, nothing pending"});
+  check(times_accepted(0, Consumer) == accepted_before + 1, {what, ": consumer not accepted once"});
 endtask
 
-// 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011.
+// 0x111 ties with the kept 0x011 and ranks behind it. 0x109 is younger than 0x011. Loads
+// 0x108 and 0x110 hold tokens while First's consumer 0x011 is the oldest in flight, which is
+// 256 instructions in flight, within the limit.
 task automatic test_unordered_barrier_kept();
   start_test("unordered_barrier_kept");
-  kept_round('{'h110, 'h108}, '{'h110, 'h108}, 'h011, 'h108, "kept, 0x110 and 0x108");
-  kept_round('{'h108, 'h110}, '{'h110, 'h108}, 'h011, 'h108, "kept, 0x108 and 0x110");
+  kept_round('{'h110, 'h108}, '{}, '{'h108, 'h110}, 'h011, -1, "kept, 0x110 and 0x108");
+  kept_round('{'h108, 'h110}, '{}, '{'h108, 'h110}, 'h011, -1, "kept, 0x108 and 0x110");
 
   advance_idle(2);
-  expect_counter(0, CntRefetch, 4, "two reports per round");
-  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  expect_counter(0, CntRefetch, 0, "loads with tokens only");
+  expect_counter(0, CntMispredicted, 6, "First and two loads per round");
+  expect_counter(0, CntAccepted, 2, "the consumer once per round");
+  expect_register(RegErrors, 0, "no protocol error");
   finish_test("unordered_barrier_kept");
 endtask
 
 // 0x00f is older than the kept 0x011, which ranks before 0x111, and 0x111 is older than
-// 0x00f: a circle, so the barrier takes the raising id of port 0. Loads 0x00e and 0x110 are
-// held in the window together, which puts 259 ids in flight, past the limit of 256.
+// 0x00f: a circle, so the barrier takes the raising id of port 0. Loads 0x00e and 0x110 hold
+// tokens together, which puts 259 ids in flight, past the limit of 256. Only a core past that
+// limit can give this case.
 task automatic test_unordered_barrier_kept_circle();
   start_test("unordered_barrier_kept_circle");
-  kept_round('{'h110, 'h00e}, '{'h110, 'h00e}, 'h111, 'h110, "kept, 0x110 and 0x00e");
-  kept_round('{'h00e, 'h110}, '{'h110, 'h00e}, 'h00f, 'h110, "kept, 0x00e and 0x110");
+  kept_round('{'h110, 'h00e}, '{'h00e}, '{'h110}, 'h111, -1, "kept, 0x110 and 0x00e");
+  kept_round('{'h00e, 'h110}, '{'h00e}, '{'h110}, 'h00f, -1, "kept, 0x00e and 0x110");
 
   advance_idle(2);
-  expect_counter(0, CntRefetch, 4, "two reports per round");
-  expect_counter(0, CntErrors, 6, "every verdict an ERR_VERDICT");
+  expect_counter(0, CntRefetch, 0, "loads with tokens only");
+  expect_counter(0, CntMispredicted, 6, "First and two loads per round");
+  expect_counter(0, CntAccepted, 2, "the consumer once per round");
+  expect_register(RegErrors, 0, "no protocol error");
   finish_test("unordered_barrier_kept_circle");
 endtask
 
-// Mispredicts of 0x1a0 and 0x0a0 beside the kept barrier 0x011. Only one of the two can be
-// held in the window, so their raising ids never meet. With 0x1a0 in the window, 0x1a1 is
-// older than the kept 0x011 and takes the barrier. With 0x0a0 in the window, 0x0a1 is
-// younger and the kept id stays. The two refetch ids tie, so the lower port is taken.
+// Mispredicts of 0x1a0 and 0x0a0 beside the kept barrier 0x011. Their raising ids 0x1a1 and
+// 0x0a1 tie, but they can no longer meet: both loads sit on index 0x0a0, so a dispatch of one
+// frees the other's token, and only a load with a live token raises. The held load has a
+// token and the other gives a refetch report. With 0x1a0 held (older than First, within the
+// limit), 0x1a1 is older than the kept 0x011 and takes the barrier. With 0x0a0 held, 0x0a1 is
+// younger and the kept id stays.
 task automatic test_unordered_barrier_raising_tie();
   start_test("unordered_barrier_raising_tie");
-  kept_round('{'h1a0, 'h0a0}, '{'h1a0}, 'h1a1, 'h1a0, "kept, 0x1a0 held and 0x0a0");
-  kept_round('{'h0a0, 'h1a0}, '{'h1a0}, 'h1a1, 'h0a0, "kept, 0x0a0 and 0x1a0 held");
-  kept_round('{'h1a0, 'h0a0}, '{'h0a0}, 'h011, 'h1a0, "kept, 0x1a0 and 0x0a0 held");
-  kept_round('{'h0a0, 'h1a0}, '{'h0a0}, 'h011, 'h0a0, "kept, 0x0a0 held and 0x1a0");
+  kept_round('{'h1a0, 'h0a0}, '{'h1a0}, '{}, 'h1a1, 'h0a0, "kept, 0x1a0 held and 0x0a0");
+  kept_round('{'h0a0, 'h1a0}, '{'h1a0}, '{}, 'h1a1, 'h0a0, "kept, 0x0a0 and 0x1a0 held");
+  kept_round('{'h1a0, 'h0a0}, '{}, '{'h0a0}, 'h011, 'h1a0, "kept, 0x1a0 and 0x0a0 held");
+  kept_round('{'h0a0, 'h1a0}, '{}, '{'h0a0}, 'h011, 'h1a0, "kept, 0x0a0 held and 0x1a0");
 
   advance_idle(2);
-  expect_counter(0, CntRefetch, 8, "two reports per round");
-  expect_counter(0, CntErrors, 12, "every verdict an ERR_VERDICT");
+  expect_counter(0, CntRefetch, 4, "one report per round");
+  expect_counter(0, CntErrors, 4, "ERR_VERDICT of the load outside the window");
+  expect_counter(0, CntMispredicted, 8, "First and the held load per round");
+  expect_counter(0, CntAccepted, 4, "the consumer once per round");
   finish_test("unordered_barrier_raising_tie");
 endtask
 

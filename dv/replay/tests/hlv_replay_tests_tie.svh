@@ -230,6 +230,9 @@ task automatic test_verdict_other_wrap_had_token();
   advance();
   advance();
   expect_refetch(0, 1, OtherWrap, "other wrap bit of an entry that had a token");
+  expect_barrier(0, 0, 0, "other wrap bit, no live token");
+  advance();
+  expect_barrier(0, 0, 0, "other wrap bit, v+2");
   expect_register(RegErrors, error_bit(0, KindVerdict), "ERR_VERDICT");
   write_register(RegErrors, '1);
 
@@ -238,10 +241,14 @@ task automatic test_verdict_other_wrap_had_token();
   advance();
   advance();
   expect_refetch(0, 0, 0, "own wrap bit, entry had a token");
+  expect_barrier(0, 0, 0, "own wrap bit, token freed");
+  advance();
+  expect_barrier(0, 0, 0, "own wrap bit, v+2");
   advance_idle(4, '1);
   expect_counter(0, CntCorrect, 1, "first verdict");
   expect_counter(0, CntDroppedFreed, 1, "own wrap bit dropped as freed");
   expect_counter(0, CntRefetch, 1, "one refetch report");
+  expect_counter(0, CntBarrier, 0, "no barrier cycle");
   expect_register(RegErrors, 0, "no error for the own wrap bit");
   finish_test("verdict_other_wrap_had_token");
 endtask

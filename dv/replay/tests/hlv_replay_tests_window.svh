@@ -1,4 +1,4 @@
-// Directed replay tests of mispredicts of loads outside the window
+// Directed replay tests of mispredicts of loads outside the window or without a token
 
 localparam int WindowLoad = 'h00f;
 localparam int WindowConsumer = 'h0a0;
@@ -298,8 +298,10 @@ task automatic test_barrier_outside_other_thread();
   finish_test("barrier_outside_other_thread");
 endtask
 
-// A mispredict outside the window and one inside it in one cycle. Only the one inside raises
-// the barrier, and the refetch report takes the oldest of those that never had a token.
+// A mispredict outside the window and one of a load with a token in one cycle. Only the load
+// with a token raises the barrier. Then three mispredicts without a token, one of them of a
+// load held in the window: nothing is raised, and the report names the load of the window
+// although an id outside it is older.
 task automatic test_barrier_outside_same_cycle();
   localparam int NoToken = 'h090;
   start_test("barrier_outside_same_cycle");
@@ -322,21 +324,342 @@ task automatic test_barrier_outside_same_cycle();
   window_barrier_falls(0, WindowConsumer, 'h010, "first cycle");
 
   // 0x1a0 and 0x1f0 outside, and 0x090, held in the window without a token, between them.
-  // 0x1a0 is the oldest of the three reports, and 0x091 the only raising id.
+  // 0x1a0 is the oldest of the three, but 0x090 is the only one held in the window.
   put_verdict(0, 'h1a0, 1);
   put_verdict(0, NoToken, 1);
   put_verdict(0, 'h1f0, 1);
   advance();
   expect_barrier(0, 0, 0, "second cycle, v");
   advance();
-  expect_barrier_of(0, NoToken + 1, "second cycle, v+1");
-  expect_refetch(0, 1, 'h1a0, "second cycle, v+1");
+  expect_barrier(0, 0, 0, "second cycle, v+1, no load with a token");
+  expect_refetch(0, 1, NoToken, "second cycle, v+1, load of the window first");
   advance();
-  expect_barrier_of(0, NoToken + 1, "second cycle, v+2, match cycle");
+  expect_barrier(0, 0, 0, "second cycle, v+2");
+  expect_refetch(0, 0, 0, "second cycle, v+2");
   advance();
-  expect_barrier(0, 0, 0, "second cycle, v+3, nothing pending");
+  expect_barrier(0, 0, 0, "second cycle, v+3");
   expect_counter(0, CntRefetch, 2, "one report a cycle");
   expect_counter(0, CntErrors, 4, "ERR_VERDICT of every verdict without a token");
   expect_counter(0, CntMispredicted, 1, "the load with a token");
   finish_test("barrier_outside_same_cycle");
+endtask
+
+// A load of the window without a token (refetch-only mode) and a consumer reading it. A
+// mispredict of an id outside the window, older by the age compare, on port 0 meets the
+// load's mispredict on a higher port. The report names the load, and nothing is raised.
+task automatic test_refetch_window_first();
+  localparam int Load = 'h040;
+  localparam int Consumer = 'h041;
+  localparam int SecondLoad = 'h042;
+  localparam int SecondConsumer = 'h043;
+  start_test("refetch_window_first");
+  write_register(RegCtrl, ReplayCtrlEnable | ReplayCtrlRefetchOnly);
+  advance();
+  expect_credit(0, 0, "refetch-only mode");
+
+  // Load and consumer, both issued
+  put_dispatch(0, Load, 40, 1);
+  put_dispatch(0, Consumer, 41, 0, 40);
+  advance();
+  put_issue(0, Load);
+  advance();
+  put_issue(0, Consumer);
+  advance();
+
+  // 0x030, never dispatched and older than the load, on port 0 and the load on port 1
+  $display("directed refetch_window_first: mispredicts of 0x030 and 0x%03h at cycle %0d", Load, now);
+  put_verdict(0, 'h030, 1);
+  put_verdict(0, Load, 1);
+  advance();
+  expect_barrier(0, 0, 0, "v");
+  expect_refetch(0, 0, 0, "v");
+
+  // Flush after the reported load in v+1, as the core does
+  put_flush(0, Consumer);
+  advance();
+  expect_refetch(0, 1, Load, "v+1, load of the window before the older id outside it");
+  expect_barrier(0, 0, 0, "v+1, no token");
+  advance();
+  expect_refetch(0, 0, 0, "v+2");
+  expect_barrier(0, 0, 0, "v+2");
+  advance();
+  expect_barrier(0, 0, 0, "v+3");
+
+  // Second load; 0x150 and 0x1c0 lie outside the window and are older than it by the compare
+  put_dispatch(0, SecondLoad, 42, 1);
+  put_dispatch(0, SecondConsumer, 43, 0, 42);
+  advance();
+  put_issue(0, SecondLoad);
+  advance();
+  put_issue(0, SecondConsumer);
+  advance();
+  $display("directed refetch_window_first: mispredicts of 0x150, 0x1c0 and 0x%03h at cycle %0d",
+           SecondLoad, now);
+  put_verdict(0, 'h150, 1);
+  put_verdict(0, 'h1c0, 1);
+  put_verdict(0, SecondLoad, 1);
+  advance();
+  expect_barrier(0, 0, 0, "second load, v");
+  put_flush(0, SecondConsumer);
+  advance();
+  expect_refetch(0, 1, SecondLoad, "second load, v+1, load of the window on port 2");
+  expect_barrier(0, 0, 0, "second load, v+1");
+  advance();
+  expect_refetch(0, 0, 0, "second load, v+2");
+  expect_barrier(0, 0, 0, "second load, v+2");
+  advance_idle(4, '1);
+  expect_barrier(0, 0, 0, "after the second load");
+
+  expect_never_shown(0, Consumer, "consumer of a load without a token");
+  expect_never_shown(0, SecondConsumer, "consumer of a load without a token");
+  expect_counter(0, CntRefetch, 2, "one report per cycle of verdicts");
+  expect_counter(0, CntErrors, 3, "ERR_VERDICT of each id outside the window");
+  expect_counter(0, CntNoToken, 2, "the two loads");
+  expect_counter(0, CntMispredicted, 0, "no token, nothing counted");
+  expect_counter(0, CntBarrier, 0, "no barrier cycle");
+  expect_register(RegErrors, error_bit(0, KindVerdict), "ERR_VERDICT only, refetch-only mode");
+  finish_test("refetch_window_first");
+endtask
+
+// Check whether the request slots of the coming cycle show an entry
+function automatic bit presents(bit thread, int rob);
+  for (int i = 0; i < NumSlots; i++)
+    if (request_o[i].valid && request_o[i].thread == thread && request_o[i].rob_id == rob_id_t'(rob))
+      return 1;
+  return 0;
+endfunction
+
+// Mispredict a load with a token that marks its consumer, then accept the consumer in cycle
+// a while a mispredict without a token arrives. The barrier is kept in a+1 for the entry
+// pending at the start of a, and falls in a+2 as it would without that verdict.
+task automatic keep_accept_round(int load, int consumer, int verdict_rob, bit flush_after, string what);
+  int unsigned waited = 0;
+  put_verdict(0, load, 1);
+  advance();
+  advance();
+  expect_barrier(0, 1, load, {what, ", v+1"});
+  advance();
+  check(model.is_pending(0, consumer), {what, ": consumer not pending after the match"});
+
+  // Refuse until the consumer is presented
+  while (!presents(0, consumer) && waited < 6) begin
+    advance();
+    waited++;
+  end
+  check(presents(0, consumer), {what, ": consumer never presented"});
+
+  // Cycle a: acceptance and the verdict without a token
+  $display("directed keep_needs_token: %s, acceptance and mispredict of 0x%03h at cycle %0d", what,
+           verdict_rob, now);
+  put_accept(0, '{consumer});
+  put_verdict(0, verdict_rob, 1);
+  advance();
+  check(shows(0, consumer), {what, ": consumer not shown in a"});
+  expect_barrier(0, 1, load, {what, ", a"});
+  if (flush_after) put_flush(0, verdict_rob + 1);
+  advance();
+  expect_barrier(0, 1, load, {what, ", a+1, consumer pending at the start of a"});
+  expect_refetch(0, 1, verdict_rob, {what, ", a+1"});
+  advance();
+  expect_barrier(0, 0, 0, {what, ", a+2, the verdict of a found no token"});
+  advance();
+  expect_barrier(0, 0, 0, {what, ", a+3"});
+  check(model.pending_count(0) == 0, {what, ": entries still pending"});
+endtask
+
+// A barrier kept only by a pending entry falls in a+2 after the last acceptance in a, also
+// when a mispredict without a token (outside the window, then a load beyond credit) arrives
+// in a
+task automatic test_keep_needs_token();
+  start_test("keep_needs_token");
+
+  // Load 0x020 and its consumer; 0x180 lies outside the window
+  put_dispatch(0, 'h020, 20, 1);
+  put_dispatch(0, 'h021, 21, 0, 20);
+  advance();
+  put_issue(0, 'h020);
+  put_issue(0, 'h021);
+  advance();
+  keep_accept_round('h020, 'h021, 'h180, 0, "outside the window");
+
+  // Load 0x030 with a token and its consumer, then 0x032 without a token in refetch-only mode
+  put_dispatch(0, 'h030, 30, 1);
+  put_dispatch(0, 'h031, 31, 0, 30);
+  advance();
+  put_issue(0, 'h030);
+  put_issue(0, 'h031);
+  advance();
+  write_register(RegCtrl, ReplayCtrlEnable | ReplayCtrlRefetchOnly);
+  put_dispatch(0, 'h032, 32, 1);
+  advance();
+  put_issue(0, 'h032);
+  advance();
+  keep_accept_round('h030, 'h031, 'h032, 1, "load without a token");
+
+  expect_accepted_once(0, 'h021, "first consumer");
+  expect_accepted_once(0, 'h031, "second consumer");
+  expect_counter(0, CntMispredicted, 2, "the two loads with tokens");
+  expect_counter(0, CntRefetch, 2, "0x180 and 0x032");
+  expect_counter(0, CntNoToken, 1, "0x032");
+  expect_counter(0, CntErrors, 1, "ERR_VERDICT of 0x180");
+  expect_register(RegErrors, error_bit(0, KindVerdict), "ERR_VERDICT of 0x180 only");
+  finish_test("keep_needs_token");
+endtask
+
+// Free one token of a thread whose sixteen are live, by a correct verdict of load rob
+task automatic free_one_token(int rob);
+  put_verdict(0, rob, 0);
+  advance();
+  advance();
+  advance();
+  expect_credit(0, 1, $sformatf("token of 0x%03h freed", rob));
+endtask
+
+// Mispredicts of loads of the window beyond credit raise no barrier: alone, beside a counted
+// mispredict of a younger load with a token in the same cycle, and in the cycle after one.
+// The core flushes after every reported load, as rule C10 asks.
+task automatic test_no_token_no_barrier();
+  start_test("no_token_no_barrier");
+  dispatch_loads(0, 'h000, 16, 0);
+  advance();
+  expect_credit(0, 0, "sixteen tokens live");
+
+  // Alone
+  put_dispatch(0, 'h010, 16, 1);
+  advance();
+  put_issue(0, 'h010);
+  advance();
+  put_verdict(0, 'h010, 1);
+  advance();
+  expect_barrier(0, 0, 0, "alone, v");
+  put_flush(0, 'h011);
+  advance();
+  expect_refetch(0, 1, 'h010, "alone, v+1");
+  expect_barrier(0, 0, 0, "alone, v+1");
+  advance();
+  expect_refetch(0, 0, 0, "alone, v+2");
+  expect_barrier(0, 0, 0, "alone, v+2");
+  advance();
+  expect_barrier(0, 0, 0, "alone, v+3");
+
+  // Same cycle: 0x011 without a token on port 0, the younger 0x012 with one on port 1
+  put_dispatch(0, 'h011, 17, 1);
+  advance();
+  free_one_token('h000);
+  put_dispatch(0, 'h012, 18, 1);
+  advance();
+  expect_credit(0, 1, "grant of 0x012 in this cycle");
+  put_issue(0, 'h011);
+  put_issue(0, 'h012);
+  advance();
+  expect_credit(0, 0, "0x012 holds the last token");
+  put_verdict(0, 'h011, 1);
+  put_verdict(0, 'h012, 1);
+  advance();
+  expect_barrier(0, 0, 0, "same cycle, v");
+  put_flush(0, 'h012);
+  advance();
+  expect_barrier(0, 1, 'h012, "same cycle, v+1, the load with a token only");
+  expect_refetch(0, 1, 'h011, "same cycle, v+1");
+  advance();
+  expect_barrier(0, 0, 0, "same cycle, v+2, the flush of v+1 squashed the barrier and the load");
+  expect_refetch(0, 0, 0, "same cycle, v+2");
+  expect_credit(0, 1, "token of 0x012 freed by the flush");
+  advance();
+  expect_barrier(0, 0, 0, "same cycle, v+3");
+
+  // Next cycle: 0x014 with a token in v, the older 0x013 without one in v+1
+  put_dispatch(0, 'h012, 18, 1);
+  put_dispatch(0, 'h013, 19, 1);
+  advance();
+  free_one_token('h001);
+  put_dispatch(0, 'h014, 20, 1);
+  advance();
+  put_issue(0, 'h013);
+  put_issue(0, 'h014);
+  advance();
+  put_verdict(0, 'h014, 1);
+  advance();
+  expect_barrier(0, 0, 0, "next cycle, v");
+  put_verdict(0, 'h013, 1);
+  advance();
+  expect_barrier(0, 1, 'h014, "next cycle, v+1");
+  expect_refetch(0, 0, 0, "next cycle, v+1");
+  put_flush(0, 'h014);
+  advance();
+  expect_barrier(0, 1, 'h014, "next cycle, v+2, kept for the match of 0x014 only");
+  expect_refetch(0, 1, 'h013, "next cycle, v+2");
+  advance();
+  expect_barrier(0, 0, 0, "next cycle, v+3, no token found in v+1");
+  advance();
+  expect_barrier(0, 0, 0, "next cycle, v+4");
+
+  expect_counter(0, CntRefetch, 3, "one report per load without a token");
+  expect_counter(0, CntNoToken, 3, "0x010, 0x011 and 0x013");
+  expect_counter(0, CntGranted, 19, "sixteen, 0x012 twice and 0x014");
+  expect_counter(0, CntCorrect, 2, "the two freeing verdicts");
+  expect_counter(0, CntMispredicted, 1, "0x014; 0x012 squashed in its match cycle");
+  expect_counter(0, CntBarrier, 3, "v+1 of the same cycle, v+1 and v+2 of the next");
+  expect_counter(0, CntErrors, 3, "ERR_NO_CREDIT of each load without a token");
+  expect_register(RegErrors, error_bit(0, KindNoCredit), "ERR_NO_CREDIT only");
+  finish_test("no_token_no_barrier");
+endtask
+
+// A mispredict of a load whose token a counted verdict freed is dropped as freed and raises
+// nothing, after a correct verdict and after a counted mispredict
+task automatic test_late_verdict_freed_token();
+  localparam int CorrectLoad = 'h050;
+  localparam int CorrectConsumer = 'h051;
+  localparam int MispredictedLoad = 'h052;
+  localparam int MispredictedConsumer = 'h053;
+  start_test("late_verdict_freed_token");
+  put_dispatch(0, CorrectLoad, 50, 1);
+  put_dispatch(0, CorrectConsumer, 51, 0, 50);
+  put_dispatch(0, MispredictedLoad, 52, 1);
+  put_dispatch(0, MispredictedConsumer, 53, 0, 52);
+  advance();
+  issue_all(0, '{CorrectLoad, CorrectConsumer, MispredictedLoad, MispredictedConsumer});
+
+  // Correct verdict, then a mispredict two cycles after its match
+  put_verdict(0, CorrectLoad, 0);
+  advance();
+  advance();
+  advance();
+  expect_credit(0, 15, "token of the correct verdict freed");
+  put_verdict(0, CorrectLoad, 1);
+  advance();
+  expect_barrier(0, 0, 0, "after the correct verdict, v");
+  advance();
+  expect_barrier(0, 0, 0, "after the correct verdict, v+1, token freed");
+  expect_refetch(0, 0, 0, "after the correct verdict, v+1, the entry had a token");
+  advance();
+  expect_barrier(0, 0, 0, "after the correct verdict, v+2");
+  check(model.pending_count(0) == 0, "dropped verdict marked an entry");
+
+  // Counted mispredict, its replay, then a second mispredict
+  put_verdict(0, MispredictedLoad, 1);
+  advance();
+  advance();
+  expect_barrier_of(0, MispredictedConsumer, "counted mispredict, v+1");
+  window_accept(0, MispredictedConsumer, MispredictedConsumer, 0, "counted mispredict");
+  window_barrier_falls(0, MispredictedConsumer, MispredictedConsumer, "counted mispredict");
+  put_verdict(0, MispredictedLoad, 1);
+  advance();
+  expect_barrier(0, 0, 0, "after the counted mispredict, v");
+  advance();
+  expect_barrier(0, 0, 0, "after the counted mispredict, v+1, token freed");
+  expect_refetch(0, 0, 0, "after the counted mispredict, v+1");
+  advance();
+  expect_barrier(0, 0, 0, "after the counted mispredict, v+2");
+  advance_idle(4, '1);
+  expect_barrier(0, 0, 0, "at the end");
+
+  expect_never_shown(0, CorrectConsumer, "consumer of the correct load");
+  expect_counter(0, CntCorrect, 1, "first verdict of 0x050");
+  expect_counter(0, CntMispredicted, 1, "first mispredict of 0x052");
+  expect_counter(0, CntDroppedFreed, 2, "the two late verdicts");
+  expect_counter(0, CntRefetch, 0, "no refetch report");
+  expect_counter(0, CntAccepted, 1, "the consumer of 0x052");
+  expect_register(RegErrors, 0, "dropped verdicts are no protocol error");
+  finish_test("late_verdict_freed_token");
 endtask
