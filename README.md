@@ -202,8 +202,8 @@ they are replayed.
 - Registered credits per thread, counting every grant and free of the
   previous cycle.
 - A verdict is matched over the whole window in the cycle after it,
-  including the selections of that cycle, and the commit barrier of its
-  thread is up in that cycle.
+  including the selections of that cycle, and for a load with a token the
+  commit barrier of its thread is up in that cycle.
 - Four request slots with valid and ready, picked afresh every cycle,
   oldest first per thread from the barrier, each thread served in every
   cycle in which both have work. The first request of a verdict in cycle
@@ -235,7 +235,7 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Engine tests checked against the reference model and the end-to-end rule | all pass | 64 directed and 9 random runs, all pass | `make test` |
+| Engine tests checked against the reference model and the end-to-end rule | all pass | Miss: of 82 directed and 9 random runs, 90 pass and `unordered_barrier_kept_circle` fails (see Known issues) | `make test` |
 | Dispatches, issue reports and verdicts per cycle | 4, 6, 3 | 4.00, 6.00, 3.00 | `make test` |
 | Barrier after a mispredict verdict | 1 cycle | 1 | `make test` |
 | First request after a mispredict verdict | 3 cycles | 3 | `make test` |
@@ -245,7 +245,7 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Engine proofs at `HlvReplayCfgFormal` (tokens, withdrawal, barrier, register table, oldest entry shown, presentation bound) and cover tasks | all pass | 6 proofs and 2 cover tasks pass: 4 by induction, the barrier to depth 11 and the register table to depth 5 (bounded) | `make formal` |
 | Engine mutants caught | 30 of 30, at most 2 waived | 29 caught, M84 waived (see Known issues) | `make mutants` |
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +97.4 ps, TNS 0 | `make synth` |
-| Standard cells and area, full size | | 526,233 cells, 61,397 um2 | `make synth` |
+| Standard cells and area, full size | | 524,630 cells, 61,351 um2 | `make synth` |
 | Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: 2 of 5 pass (see Layout and Known issues) | `make pnr` |
 | Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
@@ -256,7 +256,7 @@ mostly flops and the decoders around them:
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
 | `hlv_replay_rename` (eight banks of 64 registers, 39,129 cells each) | 314,636 | 34,932 |
-| `hlv_replay_window` with `hlv_replay_verdict` (16,610 cells) | 181,081 | 23,133 |
+| `hlv_replay_window` with `hlv_replay_verdict` (16,524 cells) | 181,856 | 23,071 |
 | `hlv_replay_select` | 12,239 | 1,299 |
 | `hlv_replay_token` | 8,760 | 1,047 |
 | `hlv_replay_counters` in `hlv_replay_ctx` | 6,721 | 957 |
@@ -471,17 +471,17 @@ would break setup. Its detailed routing took 20 GB in the layout of release
 1.0, so `make pnr` needs a machine with more than 20 GB of memory free for
 it.
 
-The engine has 56,166 cells at `HlvReplayCfgLayout` (the synthesis step of
+The engine has 56,041 cells at `HlvReplayCfgLayout` (the synthesis step of
 `make gls`), so `make pnr` lays out its units one at a time too, from the
 same flow configuration, SDC and kind of budget.
 
 | Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hlv_replay_token` | 3,162 | 385 | +16.1 | +17.4 | +154.2 | +25.2 | 0 | passes |
-| `hlv_replay_select` | 3,087 | 333 | +21.2 | +52.5 | +162.0 | +23.7 | 0 | passes |
-| `hlv_replay_ctx` | 8,220 | 1,079 | -16.8 | -11.0 | -1.4 | +27.9 | 0 | fails |
+| `hlv_replay_token` | 3,166 | 385 | +9.4 | +21.9 | +155.0 | +22.2 | 0 | passes |
+| `hlv_replay_select` | 3,079 | 333 | +21.2 | +41.5 | +159.0 | +25.1 | 0 | passes |
+| `hlv_replay_ctx` | 8,216 | 1,078 | -37.6 | -9.5 | -0.9 | +29.2 | 0 | fails |
 | `hlv_replay_rename` | | | +0.1 | +17.7 | | | | not routed in detail |
-| `hlv_replay_window` | | | -39.9 | -84.7 | | | | fails after global routing |
+| `hlv_replay_window` | | | -40.2 | -87.7 | | | | fails after global routing |
 
 `hlv_replay_rename` meets setup and hold after global routing, but its
 detailed routing was stopped unfinished, with 22,682 violations after the
@@ -561,16 +561,23 @@ delays that a zero-delay simulation does not have.
   values only while idle.
 - The engine's simulation runs at about 60 cycles per second at `-O0`, so
   its random tests are kept to 6,000 to 10,000 cycles each.
-- A mispredict verdict of a load outside the engine's window, which the
-  engine counts as `ERR_VERDICT`, can move the barrier to an id that the age
-  compare places before a pending entry. For example, with the barrier at
-  0x010 and entry 0x0a0 pending, a verdict with id 0x180 raises the barrier
-  to 0x181, which is older than 0x0a0 by the age compare. The interface
-  specification states that every pending entry is at or younger than the
-  barrier, so the window's assertion would then fail and the select would
-  give the entry the wrong wrap bit in its requests. This follows from the
-  specification's barrier rule and was found by reading the RTL, not by a
-  test. Only a protocol error of the core can cause it.
+- The engine cannot see commits, so it cannot tell a verdict that breaks
+  rule C2 (given after its load commits) from a legal one. Two such cases
+  were found by reasoning and have no test. A mispredict of a load that
+  commits in the same cycle, while the counted verdict of that cycle frees
+  its token, still finds the token and raises the barrier to the id after
+  the load, which can then lie more than 256 ids from the youngest
+  instruction, so a pending entry can be requested under the wrong id. A
+  late mispredict of a committed load that never had a token, whose entry
+  is still valid, can take the refetch report of a load in flight in the
+  same cycle.
+- The engine test `unordered_barrier_kept_circle` fails and is listed in
+  `dv/replay/known_issues.list`. Its core has 259 instructions of a thread
+  in flight, past the limit of 256. Two loads with tokens mispredict in one
+  cycle while the barrier is kept at 0x011 for the pending entry 0x011, and
+  the barrier correctly becomes 0x111 by the port rule. The select then
+  gives the pending entry the barrier's wrap bit and shows its request as
+  0x111. A core within its limit cannot give this input.
 - The engine's deliberate test bug M84 (`hlv_replay_select`, the count of
   entries below the barrier's offset) is caught by no test, the
   request-order tests of the barrier's group included, and is waived in
