@@ -1289,23 +1289,23 @@ The order task leaves the helpers out.
        the cycle frees. Every live token belongs to exactly one entry that
        holds it by the specification, and a token is freed exactly in the
        cycle in which its load's hold ends (verdict, flush or overwrite).
-     - Pass, 8 s
+     - Pass, 27 s
    * - ``replay_withdraw``
      - k-induction, depth 3
      - A request shown in the cycle in which a flush squashes its entry is
        not shown in the next cycle.
-     - Pass, 4 s
+     - Pass, 14 s
    * - ``replay_barrier``
      - BMC, depth 11
      - Every pending entry is in flight, is at or younger than a valid
        barrier of its thread and is shown by its own ROB id. Nothing pending
        commits.
-     - Pass, 108 s
+     - Pass, 309 s
    * - ``replay_rename``
      - BMC, depth 5
      - The two rules of the register table's outputs that the barrier task
        assumes
-     - Pass, 27 s. Five steps reach dispatches that read live tokens but
+     - Pass, 90 s. Five steps reach dispatches that read live tokens but
        no stale register, so the second rule is not exercised.
    * - ``replay_select_order``
      - PDR

@@ -403,12 +403,15 @@ module tb_replay_top;
   task automatic test_random_modes();
     logic [ApbDataBits-1:0] mode;
     logic [ApbDataBits-1:0] data;
-    int unsigned modes_seen[4];
+    int unsigned order[$];
+
+    // Draw every mode at least twice in a random order, then end enabled
+    for (int unsigned value = 0; value < 11; value++) order.push_back(value % 4);
+    order.shuffle();
     core_on = 1;
     for (int block = 0; block < 12; block++) begin
       run_cycles(200 + $urandom % 500);
-      mode = (block == 11) ? ReplayCtrlEnable : ApbDataBits'($urandom % 4);
-      modes_seen[mode[1:0]]++;
+      mode = (block == 11) ? ReplayCtrlEnable : ApbDataBits'(order[block]);
       $display("[%0d] CTRL <- %0d", cycle, mode);
       if (!mode[1]) core.refetch_only = 0;
       if (mode[0] && !mode[1]) core.expect_zero_credit = 0;
@@ -421,8 +424,6 @@ module tb_replay_top;
     end
     run_cycles(1000);
     check_replays();
-    check(modes_seen[3] + modes_seen[2] > 0 && modes_seen[0] > 0,
-          "random_modes drew no refetch-only or no disabled mode");
     drain_and_check(500);
   endtask
 
@@ -486,11 +487,12 @@ module tb_replay_top;
       core.hold_not_ready = 600 + $urandom % 900;
       $display("[%0d] requests held not ready for %0d cycles", cycle, core.hold_not_ready);
 
-      // Pending entries of a thread that is not flushed stay pending while nothing is accepted
+      // Pending entries of a thread that is not flushed stay pending while nothing is accepted.
+      // Count the flushes before the first held cycle, whose flush withdraws its requests.
+      for (int t = 0; t < NumThreads; t++) flushes_before[t] = core.flushes[t];
       run_cycles(1);
       for (int t = 0; t < NumThreads; t++) begin
         seen[t] = 0;
-        flushes_before[t] = core.flushes[t];
         quiet[t] = 0;
         for (int s = 0; s < NumSlots; s++)
           if (last_out.request[s].valid && last_out.request[s].thread == t) seen[t] = 1;
