@@ -788,7 +788,8 @@ Replay tests
    * - ``random_rob_wrap``
      - Up to 256 instructions in flight, ROB ids wrapping many times
    * - ``random_modes``
-     - ``CTRL.ENABLE`` and ``CTRL.REFETCH_ONLY`` written under traffic
+     - ``CTRL.ENABLE`` and ``CTRL.REFETCH_ONLY`` written under traffic, each
+       of the four modes at least twice in a shuffled order
    * - ``random_reset``
      - Resets of the engine alone in mid-replay, with the core following C8
    * - ``random_long_stall``
