@@ -480,13 +480,14 @@ same flow configuration, SDC and kind of budget.
 | `hlv_replay_token` | 3,166 | 385 | +9.4 | +21.9 | +155.0 | +22.2 | 0 | passes |
 | `hlv_replay_select` | 3,079 | 333 | +21.2 | +41.5 | +159.0 | +25.1 | 0 | passes |
 | `hlv_replay_ctx` | 8,216 | 1,078 | -37.6 | -9.5 | -0.9 | +29.2 | 0 | fails |
-| `hlv_replay_rename` | | | +0.1 | +17.7 | | | | not routed in detail |
+| `hlv_replay_rename` | 24,442 | 2,751 | -0.7 | +34.1 | +144.3 | +37.9 | 0 | fails setup |
 | `hlv_replay_window` | | | -40.2 | -87.7 | | | | fails after global routing |
 
-`hlv_replay_rename` meets setup and hold after global routing, but its
-detailed routing was stopped unfinished, with 22,682 violations after the
-first pass, for lack of time. `hlv_replay_window` was not routed in detail,
-because it already missed.
+`hlv_replay_rename` met setup and hold after global routing (+1.1 ps and
++24.4 ps at WC). Its flow steps took 1 h 31 min in all and peaked at
+12.6 GB, in the detailed routing, and it misses setup at WC by 0.7 ps after
+it.
+`hlv_replay_window` was not routed in detail, because it already missed.
 
 `hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
 between pins, because on one track the pin placer put `clk_i` and `rst_ni`
@@ -521,13 +522,14 @@ delays that a zero-delay simulation does not have.
   rejects (`hlv_vpq` `idx_o[12]`). With 80 ps charged per crossing, the
   predictor at `HlvCfgLayout` has -13 ps of slack on its worst path, and
   two groups of boundary bits have no time that suits every net of the
-  group (`make budget` names them). `hlv_table`'s inputs arrive too late
+  group (`make budget` names them: `paddr_i[8]` and `prdata_o[4]` of
+  `hlv_ctx`, each 13 ps short). `hlv_table`'s inputs arrive too late
   for its hold delay chains. The fixes are a clock tree figure per unit,
   delays per corner at the unit boundaries, and registers on the unit
   outputs that feed long paths in the next unit. `hlv_lookup`, `hlv_table`
   and `hlv_replay_window` miss after global routing and were not routed in
-  detail, and the detailed routing of `hlv_replay_rename` was stopped
-  unfinished.
+  detail. `hlv_replay_rename`, laid out twice, misses setup at WC by 0.7 ps
+  after detailed routing, its best figure.
 - The layout is signed off unit by unit only. The little logic of `hlv_top`
   and `hlv_train` outside the units is in no layout.
 - `hlv_table` needs delay chains on its inputs to meet hold, because its
