@@ -969,16 +969,16 @@ point was never hit.
      - Make target
    * - Lines
      - 90%
-     - 99.8% (973 of 975)
+     - 99.8% (991 of 993)
      - ``make coverage``
    * - Branches
      - 90%
-     - 100.0% (97 of 97)
+     - 100.0% (101 of 101)
      - ``make coverage``
 
 The engine has no exclusion of its own. The ``ifndef SYNTHESIS`` rule of
-``dv/coverage/lcovrc`` removes its assertion blocks, 65 lines and 10
-branches, as it does for the rest of the RTL.
+``dv/coverage/lcovrc`` removes its assertion blocks, as it does for the rest
+of the RTL.
 
 Two lines stay uncovered. They are the body of ``hlv_replay_token_bits`` in
 ``hlv_replay_pkg``, which runs only while the parameters are elaborated.

@@ -240,7 +240,7 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Barrier after a mispredict verdict | 1 cycle | 1 | `make test` |
 | First request after a mispredict verdict | 3 cycles | 3 | `make test` |
 | Requests per cycle, one thread with enough pending entries, two threads | 4 | 4.00 | `make test` |
-| Line and branch coverage of the engine's RTL from its own tests | 90% and 90% | 99.8% (973 of 975) and 100.0% (97 of 97) | `make coverage` |
+| Line and branch coverage of the engine's RTL from its own tests | 90% and 90% | 99.8% (991 of 993) and 100.0% (101 of 101) | `make coverage` |
 | Engine cover points hit | all | 59 of 59 | `make coverage` |
 | Engine proofs at `HlvReplayCfgFormal` (tokens, withdrawal, barrier, register table, oldest entry shown, presentation bound) and cover tasks | all pass | 6 proofs and 2 cover tasks pass: 4 by induction, the barrier to depth 11 and the register table to depth 5 (bounded) | `make formal` |
 | Engine mutants caught | 30 of 30, at most 2 waived | 29 caught, M84 waived (see Known issues) | `make mutants` |
