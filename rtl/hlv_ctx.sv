@@ -83,6 +83,34 @@ module hlv_ctx
   // Reset values
   localparam logic CtrlProfileReset = 1'b1;
 
+  // Registers outside the counter pages
+  typedef enum logic [3:0] {
+    RegisterNone,
+    RegisterId,
+    RegisterCtrl,
+    RegisterCaps,
+    RegisterInval,
+    RegisterStatus,
+    RegisterClear,
+    RegisterWalkMaskLo,
+    RegisterWalkMaskHi,
+    RegisterPendMaskLo,
+    RegisterPendMaskHi,
+    RegisterOcc0,
+    RegisterOcc1
+  } register_e;
+
+  // Address decode
+  typedef struct packed {
+    logic                        misaligned;
+    logic                        counter_region;
+    logic                        counter_thread;
+    logic [CounterIndexBits-1:0] counter_index;
+    logic                        counter_high;
+    logic                        writable;
+    register_e                   select;
+  } apb_decode_t;
+
   logic                                     ready_q;
   logic                                     init_busy_q;
   logic [  CounterRowBits-1:0]              init_row_q;
@@ -95,19 +123,17 @@ module hlv_ctx
   logic [      NumThreads-1:0][CapBits-1:0] cap_q;
   logic [        HoldBits-1:0]              hold_q;
 
+  logic [ CounterPageBits-1:0]              counter_page;
+  apb_decode_t                              decode;
+  apb_decode_t                              decode_q;
+
   logic                                     access;
-  logic                                     misaligned;
   logic                                     known;
-  logic                                     writable;
   logic                                     error;
   logic                                     write_ok;
   logic                                     read_ok;
   logic [     ApbDataBits-1:0]              read_data;
 
-  logic [ CounterPageBits-1:0]              counter_page;
-  logic                                     counter_region;
-  logic                                     counter_thread;
-  logic [CounterIndexBits-1:0]              counter_index;
   logic                                     counter_known;
   logic [EventCounterBits-1:0]              counter_value;
 
@@ -163,60 +189,99 @@ module hlv_ctx
   assign init_meta_o = init_busy_q && ((init_row_q >> RowBits) == '0);
   assign init_row_o = init_row_q;
 
-  // Decode the access
-  assign access = ready_q && psel_i && penable_i;
-  assign misaligned = paddr_i[1:0] != 2'b00;
+  // Decode the address
   assign counter_page = paddr_i[ApbAddrBits-1:CounterPageLsb];
-  assign counter_region = (counter_page != '0) && (counter_page <= CounterPageBits'(NumThreads));
-  // Page 1 holds thread 0 and page 2 thread 1
-  assign counter_thread = counter_page[0] == 1'b0;
-  assign counter_index = paddr_i[CounterIndex+:CounterIndexBits];
+
+  always_comb begin
+    decode = '0;
+    decode.misaligned = paddr_i[1:0] != 2'b00;
+    decode.counter_region = (counter_page != '0) && (counter_page <= CounterPageBits'(NumThreads));
+    // Page 1 holds thread 0 and page 2 thread 1
+    decode.counter_thread = counter_page[0] == 1'b0;
+    decode.counter_index = paddr_i[CounterIndex+:CounterIndexBits];
+    decode.counter_high = paddr_i[CounterHigh];
+    unique case (paddr_i)
+      AddrId: decode.select = RegisterId;
+      AddrCtrl: begin
+        decode.select = RegisterCtrl;
+        decode.writable = 1'b1;
+      end
+      AddrCaps: begin
+        decode.select = RegisterCaps;
+        decode.writable = 1'b1;
+      end
+      AddrInval: begin
+        decode.select = RegisterInval;
+        decode.writable = 1'b1;
+      end
+      AddrStatus: decode.select = RegisterStatus;
+      AddrClear: begin
+        decode.select = RegisterClear;
+        decode.writable = 1'b1;
+      end
+      AddrWalkMaskLo: decode.select = RegisterWalkMaskLo;
+      AddrWalkMaskHi: decode.select = RegisterWalkMaskHi;
+      AddrPendMaskLo: decode.select = RegisterPendMaskLo;
+      AddrPendMaskHi: decode.select = RegisterPendMaskHi;
+      AddrOcc0: decode.select = RegisterOcc0;
+      AddrOcc1: decode.select = RegisterOcc1;
+      default: decode.select = RegisterNone;
+    endcase
+  end
+
+  // Register the decode whenever psel is high. The address holds from the setup
+  // phase through the access phase, so the read data and the error of the access
+  // come from these flops and not from paddr_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+    end else if (psel_i) begin
+      decode_q <= decode;
+    end
+  end
+
+  assign access = ready_q && psel_i && penable_i;
 
   // Read data and access rights
   always_comb begin
-    known = 1'b1;
-    writable = 1'b0;
+    known = decode_q.select != RegisterNone;
     read_data = '0;
-    if (counter_region) begin
+    if (decode_q.counter_region) begin
       known = counter_known;
-      read_data = paddr_i[CounterHigh] ? ApbDataBits'(hold_q) : counter_value[ApbDataBits-1:0];
+      read_data = decode_q.counter_high ? ApbDataBits'(hold_q) : counter_value[ApbDataBits-1:0];
     end else begin
-      unique case (paddr_i)
-        AddrId: read_data = IdValue;
-        AddrCtrl: begin
-          writable = 1'b1;
+      unique case (decode_q.select)
+        RegisterId: read_data = IdValue;
+        RegisterCtrl: begin
           read_data[CtrlEnable] = ctrl_enable_q;
           read_data[CtrlLastValue] = ctrl_last_value_q;
           read_data[CtrlProfile] = ctrl_profile_q;
           read_data[CtrlSharing] = ctrl_sharing_q;
         end
-        AddrCaps: begin
-          writable = 1'b1;
+        RegisterCaps: begin
           read_data[CapsCap0+:CapBits] = cap_q[0];
           read_data[CapsCap1+:CapBits] = cap_q[1];
         end
-        AddrInval: writable = 1'b1;
-        AddrStatus: begin
+        RegisterStatus: begin
           read_data[StatusInitBusy] = init_busy_q;
           read_data[StatusWalkBusy] = walk_active || walk_pending;
           read_data[StatusWalkPending] = walk_pending;
           read_data[StatusSharingEffective] = sharing_effective_q;
           read_data[StatusSharingPending] = sharing_pending;
         end
-        AddrClear: writable = 1'b1;
-        AddrWalkMaskLo: read_data = walk_active_mask[0+:ApbDataBits];
-        AddrWalkMaskHi: read_data = walk_active_mask[ApbDataBits+:ApbDataBits];
-        AddrPendMaskLo: read_data = walk_pending_mask[0+:ApbDataBits];
-        AddrPendMaskHi: read_data = walk_pending_mask[ApbDataBits+:ApbDataBits];
-        AddrOcc0: read_data = ApbDataBits'(occupancy_i[0]);
-        AddrOcc1: read_data = ApbDataBits'(occupancy_i[1]);
-        default: known = 1'b0;
+        RegisterWalkMaskLo: read_data = walk_active_mask[0+:ApbDataBits];
+        RegisterWalkMaskHi: read_data = walk_active_mask[ApbDataBits+:ApbDataBits];
+        RegisterPendMaskLo: read_data = walk_pending_mask[0+:ApbDataBits];
+        RegisterPendMaskHi: read_data = walk_pending_mask[ApbDataBits+:ApbDataBits];
+        RegisterOcc0: read_data = ApbDataBits'(occupancy_i[0]);
+        RegisterOcc1: read_data = ApbDataBits'(occupancy_i[1]);
+        default: ;
       endcase
     end
   end
 
   // Refuse unknown, misaligned, read-only and unprivileged accesses
-  assign error = !known || misaligned || (pwrite_i && !writable) || !pprot_i[0];
+  assign error = !known || decode_q.misaligned || (pwrite_i && !decode_q.writable) || !pprot_i[0];
   assign write_ok = access && pwrite_i && !error;
   assign read_ok = access && !pwrite_i && !error;
 
@@ -224,10 +289,11 @@ module hlv_ctx
   assign pslverr_o = access && error;
 
   // Decode the writes
-  assign ctrl_write = write_ok && (paddr_i == AddrCtrl) && pstrb_i[0];
-  assign caps_write = write_ok && (paddr_i == AddrCaps);
-  assign inval = write_ok && (paddr_i == AddrInval) && pstrb_i[0];
-  assign clear = write_ok && (paddr_i == AddrClear) && pstrb_i[0] && pwdata_i[ClearAll];
+  assign ctrl_write = write_ok && (decode_q.select == RegisterCtrl) && pstrb_i[0];
+  assign caps_write = write_ok && (decode_q.select == RegisterCaps);
+  assign inval = write_ok && (decode_q.select == RegisterInval) && pstrb_i[0];
+  assign clear = write_ok && (decode_q.select == RegisterClear) && pstrb_i[0] &&
+      pwdata_i[ClearAll];
 
   // Control fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,7 +364,7 @@ module hlv_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (read_ok && counter_region && !paddr_i[CounterHigh]) begin
+    end else if (read_ok && decode_q.counter_region && !decode_q.counter_high) begin
       hold_q <= counter_value[ApbDataBits+:HoldBits];
     end
   end
@@ -329,8 +395,8 @@ module hlv_ctx
       .commit_event_i  (commit_event_i),
       .wb_error_event_i(wb_error_event_i),
       .train_event_i   (train_event_i),
-      .rd_thread_i     (counter_thread),
-      .rd_index_i      (counter_index),
+      .rd_thread_i     (decode_q.counter_thread),
+      .rd_index_i      (decode_q.counter_index),
       .rd_known_o      (counter_known),
       .rd_value_o      (counter_value)
   );
@@ -363,6 +429,9 @@ module hlv_ctx
 
   // APB responses only in the access phase
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access);
+
+  // The decode registered before the access matches its address
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> decode_q == decode);
 
   // A walk request holds until issued
   assert property (@(posedge clk_i) disable iff (!rst_ni)

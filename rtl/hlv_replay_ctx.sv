@@ -58,6 +58,27 @@ module hlv_replay_ctx
   // Reset values
   localparam logic CtrlEnableReset = 1'b1;
 
+  // Registers outside the counter pages
+  typedef enum logic [3:0] {
+    RegisterNone,
+    RegisterId,
+    RegisterCtrl,
+    RegisterStatus,
+    RegisterErrors,
+    RegisterClear
+  } register_e;
+
+  // Address decode
+  typedef struct packed {
+    logic                        misaligned;
+    logic                        counter_region;
+    logic                        counter_thread;
+    logic [CounterIndexBits-1:0] counter_index;
+    logic                        counter_high;
+    logic                        writable;
+    register_e                   select;
+  } apb_decode_t;
+
   logic                        ready_q;
   logic                        ctrl_enable_q;
   logic                        ctrl_refetch_only_q;
@@ -65,19 +86,17 @@ module hlv_replay_ctx
   logic [       ErrorBits-1:0] error_set;
   logic [        HoldBits-1:0] hold_q;
 
+  logic [ CounterPageBits-1:0] counter_page;
+  apb_decode_t                 decode;
+  apb_decode_t                 decode_q;
+
   logic                        access;
-  logic                        misaligned;
   logic                        known;
-  logic                        writable;
   logic                        error;
   logic                        write_ok;
   logic                        read_ok;
   logic [     ApbDataBits-1:0] read_data;
 
-  logic [ CounterPageBits-1:0] counter_page;
-  logic                        counter_region;
-  logic                        counter_thread;
-  logic [CounterIndexBits-1:0] counter_index;
   logic                        counter_known;
   logic [EventCounterBits-1:0] counter_value;
 
@@ -103,48 +122,76 @@ module hlv_replay_ctx
   assign ready_o = ready_q;
   assign pready_o = ready_q;
 
-  // Decode the access
-  assign access = ready_q && psel_i && penable_i;
-  assign misaligned = paddr_i[1:0] != 2'b00;
+  // Decode the address
   assign counter_page = paddr_i[ApbAddrBits-1:CounterPageLsb];
-  assign counter_region = (counter_page != '0) && (counter_page <= CounterPageBits'(NumThreads));
-  // Page 1 holds thread 0 and page 2 thread 1
-  assign counter_thread = counter_page[0] == 1'b0;
-  assign counter_index = paddr_i[CounterIndex+:CounterIndexBits];
+
+  always_comb begin
+    decode = '0;
+    decode.misaligned = paddr_i[1:0] != 2'b00;
+    decode.counter_region = (counter_page != '0) && (counter_page <= CounterPageBits'(NumThreads));
+    // Page 1 holds thread 0 and page 2 thread 1
+    decode.counter_thread = counter_page[0] == 1'b0;
+    decode.counter_index = paddr_i[CounterIndex+:CounterIndexBits];
+    decode.counter_high = paddr_i[CounterHigh];
+    unique case (paddr_i)
+      AddrId: decode.select = RegisterId;
+      AddrCtrl: begin
+        decode.select = RegisterCtrl;
+        decode.writable = 1'b1;
+      end
+      AddrStatus: decode.select = RegisterStatus;
+      AddrErrors: begin
+        decode.select = RegisterErrors;
+        decode.writable = 1'b1;
+      end
+      AddrClear: begin
+        decode.select = RegisterClear;
+        decode.writable = 1'b1;
+      end
+      default: decode.select = RegisterNone;
+    endcase
+  end
+
+  // Register the decode whenever psel is high. The address holds from the setup
+  // phase through the access phase, so the read data and the error of the access
+  // come from these flops and not from paddr_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+    end else if (psel_i) begin
+      decode_q <= decode;
+    end
+  end
+
+  assign access = ready_q && psel_i && penable_i;
 
   // Read data and access rights
   always_comb begin
-    known = 1'b1;
-    writable = 1'b0;
+    known = decode_q.select != RegisterNone;
     read_data = '0;
-    if (counter_region) begin
+    if (decode_q.counter_region) begin
       known = counter_known;
-      read_data = paddr_i[CounterHigh] ? ApbDataBits'(hold_q) : counter_value[ApbDataBits-1:0];
+      read_data = decode_q.counter_high ? ApbDataBits'(hold_q) : counter_value[ApbDataBits-1:0];
     end else begin
-      unique case (paddr_i)
-        AddrId: read_data = IdValue;
-        AddrCtrl: begin
-          writable = 1'b1;
+      unique case (decode_q.select)
+        RegisterId: read_data = IdValue;
+        RegisterCtrl: begin
           read_data[CtrlEnable] = ctrl_enable_q;
           read_data[CtrlRefetchOnly] = ctrl_refetch_only_q;
         end
-        AddrStatus: begin
+        RegisterStatus: begin
           read_data[StatusBarrier+:NumThreads] = barrier_valid_i;
           read_data[StatusCredit0+:CreditBits] = free_count_i[0];
           read_data[StatusCredit1+:CreditBits] = free_count_i[1];
         end
-        AddrErrors: begin
-          writable = 1'b1;
-          read_data[ErrorBits-1:0] = error_q;
-        end
-        AddrClear: writable = 1'b1;
-        default: known = 1'b0;
+        RegisterErrors: read_data[ErrorBits-1:0] = error_q;
+        default: ;
       endcase
     end
   end
 
   // Refuse unknown, misaligned, read-only and unprivileged accesses
-  assign error = !known || misaligned || (pwrite_i && !writable) || !pprot_i[0];
+  assign error = !known || decode_q.misaligned || (pwrite_i && !decode_q.writable) || !pprot_i[0];
   assign write_ok = access && pwrite_i && !error;
   assign read_ok = access && !pwrite_i && !error;
 
@@ -152,9 +199,10 @@ module hlv_replay_ctx
   assign pslverr_o = access && error;
 
   // Decode the writes
-  assign ctrl_write = write_ok && (paddr_i == AddrCtrl) && pstrb_i[0];
-  assign errors_write = write_ok && (paddr_i == AddrErrors) && pstrb_i[0];
-  assign clear = write_ok && (paddr_i == AddrClear) && pstrb_i[0] && pwdata_i[ClearAll];
+  assign ctrl_write = write_ok && (decode_q.select == RegisterCtrl) && pstrb_i[0];
+  assign errors_write = write_ok && (decode_q.select == RegisterErrors) && pstrb_i[0];
+  assign clear = write_ok && (decode_q.select == RegisterClear) && pstrb_i[0] &&
+      pwdata_i[ClearAll];
 
   // Control fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,7 +246,7 @@ module hlv_replay_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (read_ok && counter_region && !paddr_i[CounterHigh]) begin
+    end else if (read_ok && decode_q.counter_region && !decode_q.counter_high) begin
       hold_q <= counter_value[ApbDataBits+:HoldBits];
     end
   end
@@ -209,8 +257,8 @@ module hlv_replay_ctx
       .clear_i    (clear),
       .events_i   (events_i),
       .errors_i   (errors_i),
-      .rd_thread_i(counter_thread),
-      .rd_index_i (counter_index),
+      .rd_thread_i(decode_q.counter_thread),
+      .rd_index_i (decode_q.counter_index),
       .rd_known_o (counter_known),
       .rd_value_o (counter_value)
   );
@@ -247,6 +295,10 @@ module hlv_replay_ctx
   // APB responses only in the access phase
   a_apb_error_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access);
+
+  // The decode registered before the access matches its address
+  a_apb_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> decode_q == decode);
 
   // An error sets its bit for the next cycle, and a bit falls only by a write of 1
   a_error_sticky :
