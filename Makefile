@@ -101,10 +101,13 @@ budget:
 	  openroad -no_init -exit syn/budget.tcl
 
 # Lay out each unit at the layout configuration, then check every unit
-# The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. Either
-# list can be emptied, so make pnr PNR_UNITS= lays out the engine alone.
+# The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. A unit
+# placed once per thread is laid out for each thread, the second time through
+# HLV_THREAD. Every list can be emptied, so make pnr PNR_UNITS=
+# PNR_THREAD_UNITS= lays out the engine alone.
 PNR_UNITS ?= hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue hlv_train_walk \
   hlv_train_lane hlv_lookup hlv_table
+PNR_THREAD_UNITS ?= hlv_train_queue hlv_train_lane
 PNR_REPLAY_UNITS ?= hlv_replay_token hlv_replay_rename hlv_replay_window hlv_replay_select \
   hlv_replay_ctx
 pnr:
@@ -115,6 +118,13 @@ pnr:
 	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit > flow.log 2>&1) || \
 	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
 	done
+	@for unit in $(PNR_THREAD_UNITS); do \
+	  echo "pnr: laying out $${unit} for thread 1"; \
+	  mkdir -p $(BUILD)/pnr/$${unit}_thread1; \
+	  (cd $(BUILD)/pnr/$${unit}_thread1 && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit HLV_THREAD=1 > flow.log 2>&1) || \
+	    echo "pnr: flow FAILED for $${unit} thread 1, see $(BUILD)/pnr/$${unit}_thread1/flow.log"; \
+	done
 	@for unit in $(PNR_REPLAY_UNITS); do \
 	  echo "pnr: laying out $$unit"; \
 	  mkdir -p $(BUILD)/pnr/$$unit; \
@@ -122,7 +132,8 @@ pnr:
 	    DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$$unit REPLAY_LAYOUT=1 > flow.log 2>&1) || \
 	    echo "pnr: flow FAILED for $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
 	done
-	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS) $(PNR_REPLAY_UNITS)
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS) \
+	  $(addsuffix _thread1,$(PNR_THREAD_UNITS)) $(PNR_REPLAY_UNITS)
 
 gls:
 	BUILD_DIR=$(BUILD)/gls FLOW_HOME=$(FLOW_HOME) dv/gls/run.sh

@@ -562,3 +562,86 @@ A name in the last column is a test of ``dv/replay/tests_directed.list`` or
      - Minor
      - The keep term counts only a mispredict that found a live token.
      - ``keep_needs_token``
+
+Unit timing model
+-----------------
+
+The layout is signed off unit by unit against boundary budgets. The units
+were first timed from their own clock pins, while the budgets assumed clock
+trees of 175 ps for flops and 350 ps for macros, so the units with shorter
+trees missed setup on their inputs and those with longer trees missed hold.
+The model was changed to a balanced block clock tree, with every unit timed
+from a reference register, and the change was reviewed by working concrete
+cases through it before any unit was laid out against it. The review found
+L1 to L7. ``make budget`` and ``make pnr`` are the runs that cover them.
+
+.. list-table:: Findings of the unit timing model
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A unit output that drives a block port was given the port's time
+       plus half a crossing (790 ps for a 750 ps port, 1,540 ps for the APB
+       read data), so the unit could pass with its output 40 ps late.
+     - Serious
+     - An output that a block port loads takes the slack of its path
+       without a crossing, and ``make budget`` fails when a written time is
+       later than the block port it drives.
+     - ``make budget``
+   * - L2
+     - The unit SDC put no load on an output and no driver on an input, so
+       a wire between two units was in no check. 8.7 fF on
+       ``hlv_replay_window`` ``pending_o[20]`` took 17 ps of its slack.
+     - Serious
+     - The units are taken to abut. Every unit input is driven by a
+       ``BUFx2`` and every output carries 3 fF.
+     - ``make pnr``
+   * - L3
+     - An output that only block ports load had to hold only until 75 ps
+       before the reference register at both corners. At the fast corner,
+       where the tree is about 35% faster, that is 36 to 49 ps after the
+       block's clock pin, short of the 100 ps that the port promises.
+     - Serious
+     - Every output holds for 40 ps after its flops clock.
+     - ``make pnr``
+   * - L4
+     - Two units whose trees line up at the slow corner speed up by
+       different factors (0.63 and 0.71 were measured), so at the fast
+       corner their reference registers differ by up to 18 ps, more than
+       the hold split between driver and receiver left.
+     - Serious
+     - The receiver assumes a hold of 20 ps after its flops clock, 20 ps
+       less than the driver holds, and the check asks for 20 ps of setup
+       slack at the fast corner.
+     - ``make pnr``
+   * - L5
+     - ``hlv_train_lane`` and ``hlv_train_queue`` were laid out with the
+       parameters of thread 0 only, while the thread number changes their
+       logic, so the netlists of thread 1 (about 15,000 cells) were in no
+       layout.
+     - Serious
+     - ``make pnr`` lays out both units once more with the parameters of
+       thread 1.
+     - ``make pnr``
+   * - L6
+     - An input missing from the budget's list of block-facing ports took
+       the hold time between units, 115 ps later than a block port may
+       change.
+     - Serious
+     - The budget lists the inputs that only unit flops drive, and every
+       other input takes the block's hold time.
+     - ``make budget``, ``make pnr``
+   * - L7
+     - The flops of the walk wait counter in ``hlv_train``, outside every
+       unit, were clocked at 0 ps in the budget, against 175 ps for all
+       others.
+     - Minor
+     - The budget clocks every flop of the block by the balanced tree. The
+       counter is in no unit layout (see the README's known issues).
+     - ``make budget``
+

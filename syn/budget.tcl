@@ -14,15 +14,16 @@ set output $::env(BUDGET_OUTPUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
 # Clock tree and crossing allowances
-# A laid-out unit reaches its flops through a clock tree of about 175 ps and
-# its macros through one of about 350 ps. It buffers each port and reaches it
-# over a wire from the perimeter, which synthesis does not see, so every
-# crossing into a unit is charged 80 ps. A table input also needs a hold delay
-# chain about as long as the macro clock tree, which takes 270 ps more.
-set flop_latency 175
-set macro_latency 350
+# The block's clock tree is balanced, so every flop clocks 250 ps after the
+# block's clock pin, and every macro 60 ps later. Each unit buffers
+# its ports and reaches them over a wire from the perimeter, which synthesis
+# does not see, so every crossing into a unit is charged 80 ps, and 160 ps into
+# hlv_table, whose port wires run across its macro array.
+set flop_latency 250
+set macro_latency [expr {$flop_latency + 60}]
 set crossing_delay 80
-set table_crossing_delay 350
+set table_crossing_delay 160
+set share_floor 100
 
 # Read the slow corner and the netlist with its hierarchy
 foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
@@ -81,13 +82,8 @@ proc owner {pin_name} {
   return $best
 }
 
-# Delay the clock of every flop and macro in a unit by its tree
-set flop_clocks {}
-foreach pin [all_registers -clock_pins] {
-  if {[owner [get_full_name $pin]] ne ""} {
-    lappend flop_clocks $pin
-  }
-}
+# Delay the clock of every flop and macro by the balanced tree
+set flop_clocks [all_registers -clock_pins]
 set macro_clocks {}
 foreach cell [get_cells -hierarchical *] {
   if {[string match "fakeregfile*" [get_property $cell ref_name]]} {
@@ -130,6 +126,57 @@ proc net_ends {hier_pin} {
   }
   $iterator finish
   return [list $driver $loads $ports]
+}
+
+# Tell whether a block input port reaches a pin through logic outside the units
+proc glue_from_block {pin visited_name} {
+  upvar $visited_name visited
+  set cell [get_cells -of_objects $pin]
+  set name [get_full_name $cell]
+  if {[info exists visited($name)]} {
+    return 0
+  }
+  set visited($name) 1
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    return 0
+  }
+  foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+    set ends [net_ends $input]
+    if {$ends eq ""} {
+      continue
+    }
+    lassign $ends driver loads ports
+    if {$driver eq ""} {
+      foreach port $ports {
+        if {[get_property $port direction] eq "input"} {
+          return 1
+        }
+      }
+    } elseif {[owner [get_full_name $driver]] eq "" &&
+              [glue_from_block $driver visited]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Tell whether a unit input is driven from the flops of units only
+# A block port can reach an input directly or through logic outside the units,
+# and such an input takes the hold budget of the block ports.
+proc from_units {hier_pin path} {
+  set ends [net_ends $hier_pin]
+  if {$ends eq ""} {
+    return 0
+  }
+  lassign $ends driver loads ports
+  if {[get_property $hier_pin direction] ne "input" || $driver eq ""} {
+    return 0
+  }
+  if {[owner [get_full_name $driver]] ne ""} {
+    return 1
+  }
+  array set visited {}
+  return [expr {![glue_from_block $driver visited]}]
 }
 
 # Charge every crossing into a unit
@@ -183,12 +230,16 @@ proc worst_arrival {pin} {
 # The bit sits in the middle of its crossing, at arrival a. The path through
 # it takes D = period - slack after its launching clock tree, and driver and
 # receiver share the slack in proportion to the time on each side, so a unit
-# that passes a signal straight through keeps its share too. Between a unit
-# and a block port there is no other unit, so the unit takes all of the
-# slack on its side. Returns the net's driver, the time and the range of
+# that passes a signal straight through keeps its share too. Each side keeps
+# at least share_floor of the slack, or half where the slack is less, because
+# a short side (a flop straight to a port) grows most in the layout, with its
+# clock-to-output delay into a long wire and its port buffer. Between a unit
+# and a block port there is no other unit, so the unit takes all of the slack
+# on its side, and an output that a block port loads must reach the block
+# port's own time. Returns the net's driver, the time and the range of
 # times that the synthesized block allows, a to a + slack.
 proc boundary_time {hier_pin} {
-  global period crossing_delay flop_latency
+  global period crossing_delay flop_latency share_floor
   set ends [net_ends $hier_pin]
   if {$ends eq ""} {
     return ""
@@ -231,20 +282,45 @@ proc boundary_time {hier_pin} {
       abs($slack) > 1e6 || $arrival < -1e6} {
     return [list $source]
   }
+  if {$to_port} {
+    return [list $source [expr {$arrival + $slack}] $arrival [expr {$arrival + $slack}]]
+  }
   set arrival [expr {$arrival + $crossing_delay / 2.0}]
   set range [list $arrival [expr {$arrival + $slack}]]
   if {$from_port} {
     return [list $source $arrival {*}$range]
   }
-  if {$to_port} {
-    return [list $source [expr {$arrival + $slack}] {*}$range]
-  }
   set used [expr {$period - $slack}]
   if {$used <= 0} {
     return [list $source]
   }
-  set share [expr {max(0.0, min(1.0, ($arrival - $flop_latency) / $used))}]
-  return [list $source [expr {$arrival + $slack * $share}] {*}$range]
+  set share [expr {$slack * max(0.0, min(1.0, ($arrival - $flop_latency) / $used))}]
+  if {$slack > 0} {
+    set floor [expr {min($slack / 2.0, $share_floor)}]
+    set share [expr {max($floor, min($slack - $floor, $share))}]
+  }
+  return [list $source [expr {$arrival + $share}] {*}$range]
+}
+
+# Find the earliest time of the block output ports that a unit output drives
+proc port_limit {hier_pin} {
+  if {[get_property $hier_pin direction] ne "output"} {
+    return ""
+  }
+  set ends [net_ends $hier_pin]
+  if {$ends eq ""} {
+    return ""
+  }
+  set limit ""
+  foreach port [lindex $ends 2] {
+    if {[get_property $port direction] eq "output"} {
+      set time [hlv_time_of $port]
+      if {$limit eq "" || $time < $limit} {
+        set limit $time
+      }
+    }
+  }
+  return $limit
 }
 
 # Time every port bit of every instance
@@ -252,6 +328,8 @@ set keys {}
 set key_unit [dict create]
 set key_name [dict create]
 set key_timing [dict create]
+set key_block [dict create]
+set key_limit [dict create]
 set net_keys [dict create]
 foreach entry $instances {
   lassign $entry path unit
@@ -264,6 +342,11 @@ foreach entry $instances {
     lappend keys $key
     dict set key_unit $key $unit
     dict set key_name $key $name
+    dict set key_block $key [from_units $hier_pin $path]
+    set limit [port_limit $hier_pin]
+    if {$limit ne ""} {
+      dict set key_limit $key $limit
+    }
     set result [boundary_time $hier_pin]
     if {$result eq ""} {
       continue
@@ -379,6 +462,18 @@ foreach key $keys {
   dict set budget $unit $name $time
 }
 
+# Mark the unit inputs that are driven from unit flops in every instance
+set unit_inputs [dict create]
+foreach key $keys {
+  set unit [dict get $key_unit $key]
+  set name [dict get $key_name $key]
+  set driven [dict get $key_block $key]
+  if {[dict exists $unit_inputs $unit $name]} {
+    set driven [expr {$driven && [dict get $unit_inputs $unit $name]}]
+  }
+  dict set unit_inputs $unit $name $driven
+}
+
 # Write the times, a bus on one line where its bits agree
 set stream [open $output w]
 puts $stream "# Unit boundary times of $top in ps after the clock edge"
@@ -402,6 +497,26 @@ foreach unit [lsort [dict keys $budget]] {
     }
   }
 }
+puts $stream "# Unit inputs driven from unit flops only"
+foreach unit [lsort [dict keys $unit_inputs]] {
+  set buses [dict create]
+  dict for {name driven} [dict get $unit_inputs $unit] {
+    dict lappend buses [regsub {\[[0-9]+\]$} $name ""] [list $name $driven]
+  }
+  foreach bus [lsort [dict keys $buses]] {
+    set entries [dict get $buses $bus]
+    set flags [lsort -unique [lmap item $entries {lindex $item 1}]]
+    if {$flags eq "1"} {
+      puts $stream "hlv_unit_input $unit $bus"
+    } elseif {[llength $flags] > 1} {
+      foreach item [lsort -dictionary -index 0 $entries] {
+        if {[lindex $item 1]} {
+          puts $stream "hlv_unit_input $unit [lindex $item 0]"
+        }
+      }
+    }
+  }
+}
 close $stream
 puts "budget: wrote $output"
 
@@ -414,6 +529,8 @@ set stream [open $output r]
 while {[gets $stream line] >= 0} {
   if {[regexp {^hlv_boundary (\S+) (\S+) (-?[0-9]+)$} $line -> unit name time]} {
     dict set written $unit $name $time
+  } elseif {[regexp {^hlv_unit_input (\S+) (\S+)$} $line]} {
+    continue
   } elseif {![string match "#*" $line] && $line ne ""} {
     puts "budget: FAIL unparsed line in $output: $line"
     exit 1
@@ -473,7 +590,18 @@ foreach entry $instances {
   }
 }
 puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period"
-if {$checked == 0 || $mismatches > 0} {
+
+# Check that every unit output reaches the block outputs it drives in time
+set late 0
+dict for {key limit} $key_limit {
+  set time [written_time [dict get $key_unit $key] [dict get $key_name $key]]
+  if {$time > $limit} {
+    incr late
+    puts "budget: LATE $key at $time, block output at $limit"
+  }
+}
+puts "budget: [dict size $key_limit] unit outputs to block ports checked, $late late"
+if {$checked == 0 || $mismatches > 0 || $late > 0} {
   puts "budget: FAIL"
   exit 1
 }

@@ -33,6 +33,13 @@ export VERILOG_TOP_PARAMS = Cfg hlv_pkg::HlvCfgLayout
 endif
 endif
 
+# Lay out a unit placed once per thread with the parameters of another thread
+# Its results go to a folder of their own, named after the thread.
+ifneq ($(HLV_THREAD),)
+export VERILOG_TOP_PARAMS += Thread $(HLV_THREAD)
+export DESIGN_NICKNAME = $(DESIGN_NAME)_thread$(HLV_THREAD)
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
@@ -54,6 +61,18 @@ export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Repair timing with a margin
+# Detailed routing moves the slack of placement and global routing by a few
+# picoseconds either way, so the repair aims 10 ps past zero.
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 10
+
+# Repair timing after the clock tree in a hook of our own
+# The hook may use the hold buffer cells, which the platform keeps unused, for
+# the delay chains of the inputs that a block port can reach.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(HLV_ROOT)/syn/hlv_cts_repair.tcl
 
 # Space the unit pins one track apart, because the unit interfaces are wide
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -84,8 +103,8 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
 # Place the register-file macros of hlv_table in groups of four
-# The table has no flops, so every input goes straight to a macro pin and its
-# hold check is against the macro clock latency. Each group of four faces a pin
+# The table has no flops, so its ports are timed from the clock at a macro and
+# every input goes straight to a macro pin. Each group of four faces a pin
 # channel and a row gap where its eight clock pins meet. The platform cuts the
 # rows 1 um around every macro, so the channels keep rows for the clock leaf
 # and the repeaters of wires that cross the array. At 35% the core leaves a
@@ -98,11 +117,8 @@ export MACRO_ROWS_HALO_Y = 1
 export IO_CONSTRAINTS = $(HLV_ROOT)/syn/hlv_table_io.tcl
 export PRE_CTS_TCL = $(HLV_ROOT)/syn/hlv_table_cts.tcl
 
-# Repair hold after the clock tree in a hook of its own
-# Every input needs a delay chain about as long as the macro clock latency,
-# more buffers than the flow's own repair may insert. The 20 ps margin covers
-# the change from placement to routing parasitics.
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(HLV_ROOT)/syn/hlv_table_hold.tcl
+# Aim the hold repair 20 ps past zero
+# The inputs run across the macro array, whose wires change most from
+# placement to routing parasitics.
 export HOLD_SLACK_MARGIN = 20
 endif

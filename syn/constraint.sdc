@@ -11,13 +11,31 @@ set clk_period 2500
 # unit port has the time that syn/budget.tcl gives it in syn/budget_*.sdc.
 set boundary_time 750
 
-# Hold budget at unit boundaries
-# Every unit must hold its outputs for 100 ps after the clock edge, and every
-# unit input assumes that much. A 50 ps input against a clock tree of about
-# 150 ps made the flow add a hold buffer chain behind every input flop.
+# Aligned register clock
+# The block's clock tree reaches the flops of every unit at the same time,
+# 250 ps after the block's clock pin at the slow corner, and the macros of
+# hlv_table 60 ps later, because their clock pins need a tree of their own
+# about that much deeper. A unit port is therefore timed from the clock at a
+# reference register of the unit, and a unit's own tree counts only by its
+# spread around that register.
+set clock_insertion 250
+set macro_lag 60
+
+# Hold budget
+# A block port changes no earlier than 100 ps after the block's clock pin.
+# Between two units the driver holds its outputs for 40 ps after its flops'
+# clock, about one clock-to-output delay of a flop at the fast corner. The
+# receiver assumes 20 ps, because the reference registers of two units line up
+# at the slow corner only and can differ by about 13 ps at the fast corner.
 set boundary_hold 100
-set input_min $boundary_hold
-set output_min [expr {-$boundary_hold}]
+set unit_hold_out [expr {$clock_insertion + 40}]
+set unit_hold_in [expr {$clock_insertion + 20}]
+
+# Unit port loads
+# The units abut, so a port drives its neighbour's input buffer over a short
+# wire, and an input comes from the neighbour's output buffer.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 3
 
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
@@ -31,9 +49,18 @@ proc hlv_boundary {design port time} {
   }
 }
 
+# Record an input of one unit that only unit flops drive
+array unset hlv_unit_port
+proc hlv_unit_input {design port} {
+  global hlv_design hlv_unit_port
+  if {$design eq $hlv_design} {
+    set hlv_unit_port($port) 1
+  }
+}
+
 # Read back the APB data in the cycle of the access
-# The read data and the error follow the address through the register
-# decode, so the bus master has 1,000 ps to capture them.
+# The read data and the error follow the access phase through the register
+# read mux, so the bus master has 1,000 ps to capture them.
 foreach design {hlv_top hlv_top_layout hlv_replay_top hlv_replay_top_layout} {
   hlv_boundary $design prdata_o 1500
   hlv_boundary $design pslverr_o 1500
@@ -52,7 +79,26 @@ foreach budget [glob $::env(HLV_ROOT)/syn/budget_*.sdc] {
   source $budget
 }
 
+# Pick the reference register of a unit
+# The middle clock pin in name order, of a flop, or of a macro read clock where
+# the unit has no flop, stays the same pin through every step of the flow.
+proc hlv_reference_pin {} {
+  set pins [lsort [lmap pin [all_registers -clock_pins] {get_full_name $pin}]]
+  if {[llength $pins] == 0} {
+    set pins [lsort [lmap pin [get_pins -hierarchical -quiet */rclk] {get_full_name $pin}]]
+  }
+  if {[llength $pins] == 0} {
+    return ""
+  }
+  return [get_pins [lindex $pins [expr {[llength $pins] / 2}]]]
+}
+
 # Delay every data port by its boundary time
+# A block top is timed from its clock pin. A unit is timed from its reference
+# register, which clocks reference_time after the block's clock pin, so every
+# time after the block's clock pin moves by that much. An input that a block
+# port can reach takes the block's hold time, and every other input and every
+# output the hold budget between units.
 # rst_ni keeps its input delays and no false path, so recovery and removal are
 # timed after placement, once the reset net is buffered.
 proc hlv_time_of {port} {
@@ -67,13 +113,45 @@ proc hlv_time_of {port} {
   return $boundary_time
 }
 
+proc hlv_hold_of {port} {
+  global hlv_unit_port boundary_hold unit_hold_in unit_hold_out
+  set name [get_full_name $port]
+  set bus [regsub {\[[0-9]+\]$} $name ""]
+  if {[get_property $port direction] ne "input"} {
+    return $unit_hold_out
+  } elseif {[info exists hlv_unit_port($name)] || [info exists hlv_unit_port($bus)]} {
+    return $unit_hold_in
+  }
+  return $boundary_hold
+}
+
+set block_tops {hlv_top hlv_top_layout hlv_replay_top hlv_replay_top_layout}
+if {[lsearch -exact $block_tops $hlv_design] >= 0} {
+  set reference {}
+  set reference_time 0
+} else {
+  set reference_pin [hlv_reference_pin]
+  if {$reference_pin eq ""} {
+    error "constraint.sdc: no register or macro clock pin in $hlv_design"
+  }
+  set reference [list -reference_pin $reference_pin]
+  set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+  set_load $port_load [all_outputs]
+  set reference_time $clock_insertion
+  if {[get_name $reference_pin] eq "rclk"} {
+    set reference_time [expr {$clock_insertion + $macro_lag}]
+  }
+}
+
 foreach port [all_inputs -no_clocks] {
-  set time [hlv_time_of $port]
-  set_input_delay -max $time -clock core_clock $port
-  set_input_delay -min $input_min -clock core_clock $port
+  set time [expr {[hlv_time_of $port] - $reference_time}]
+  set hold [expr {$reference_time == 0 ? $boundary_hold : [hlv_hold_of $port] - $reference_time}]
+  set_input_delay -max $time -clock core_clock {*}$reference $port
+  set_input_delay -min $hold -clock core_clock {*}$reference $port
 }
 foreach port [all_outputs] {
-  set time [hlv_time_of $port]
-  set_output_delay -max [expr {$clk_period - $time}] -clock core_clock $port
-  set_output_delay -min $output_min -clock core_clock $port
+  set time [expr {[hlv_time_of $port] - $reference_time}]
+  set hold [expr {$reference_time == 0 ? $boundary_hold : [hlv_hold_of $port] - $reference_time}]
+  set_output_delay -max [expr {$clk_period - $time}] -clock core_clock {*}$reference $port
+  set_output_delay -min [expr {-$hold}] -clock core_clock {*}$reference $port
 }

@@ -129,6 +129,32 @@ foreach corner {WC BC} {
   }
 }
 
+# Keep the setup margin of the fast corner
+# The reference registers of two units line up at WC. At BC their trees are
+# faster by different factors, so two of them can differ by about 18 ps, which
+# the setup slack of every path at BC must cover.
+set bc_setup_margin 20
+set slack [worst_slack -corner BC -max]
+if {[string is double -strict $slack] && abs($slack) < 1e6 && $slack < $bc_setup_margin} {
+  check_failed "BC setup slack below the $bc_setup_margin ps that the tree spread needs"
+}
+
+# Check that the block's clock tree can align the unit
+# The ports are timed from the clock at the reference register, which the
+# block's tree must reach reference_time after the block's clock pin, so the
+# unit's own tree may take no more than that.
+set reference_arrival [get_property $reference_pin arrival_max_rise]
+figure "reference clock pin" [get_full_name $reference_pin]
+if {![string is double -strict $reference_arrival]} {
+  figure "reference clock latency, WC (ps)" "none"
+  check_failed "no clock arrival at the reference register"
+} else {
+  figure "reference clock latency, WC (ps)" [format %.1f $reference_arrival]
+  if {$reference_arrival > $reference_time} {
+    check_failed "the unit's clock tree reaches its reference register after $reference_time ps"
+  }
+}
+
 # Check that the reset is timed
 # hlv_table holds no flops and has no reset input, so it has no reset path
 set reset_corners {WC BC}

@@ -398,40 +398,73 @@ because the 64-bit datapaths of the ports do not shrink with the table.
 `make pnr` therefore lays out the units one at a time at `HlvCfgLayout`, from
 one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`).
 
-Every signal that crosses a unit boundary has a boundary time *t*, the time
-after the clock edge at which it crosses. The SDC gives the driving unit an
-output delay of 2,500 - *t* ps and the receiving unit an input delay of *t*,
-so the two delays of every boundary add up to the clock period. Block ports
-cross at 750 ps, except the APB read data and error, which follow the
-address through the register decode (1,500 ps), and the engine's requests,
-which the select picks after the flops of the cycle (1,250 ps). `make budget`
-places *t* for every unit port bit. It synthesizes each block at its layout
-configuration with every module kept and times it with each flop clock
-175 ps and each macro clock 350 ps late, and with every crossing into a unit
-charged 80 ps for port buffers and wires (350 ps into `hlv_table`, whose
-inputs also need hold delay chains). The slack of the worst path through a
-bit is then shared between the two sides in proportion to their delays, and
-a unit next to a block port takes all of the slack on its side. The times
-are in `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc`, and
-`make budget` must be run again when the RTL changes.
+The block's clock tree is taken to be balanced: the top level of the tree
+reaches each unit's clock pin early enough that the flops of every unit clock
+at the same time, 250 ps after the block's clock pin at the slow corner, and
+the macros of `hlv_table` 60 ps later, because their 160 clock pins need a
+deeper tree of their own. A unit is therefore timed from the clock at one of
+its own registers, its reference register, and not from its clock pin. The
+reference is the middle clock pin in name order among the unit's flops (a
+macro's read clock in `hlv_table`, which has no flops), so the same pin serves
+every step of the flow and the check. The unit's own tree then counts only by
+its spread around that register, at each corner.
 
-A unit placed once per thread (`hlv_train_lane`, `hlv_train_queue`) is laid
-out once, with the parameters of thread 0, so each of its port bits has one
-time for both instances. `make budget` times every instance and gives one
-time to every group of bits that must agree: the bits on one net, and the
-same port bit of both instances, together with the units at the other end
-of each instance's nets. The time is the mean of the bits' own times, held
-within the range that every net of the group leaves in the synthesized
-block. `make budget` then reads the written file back and fails unless the
-two delays of every boundary of every instance add up to the clock period.
-Each unit holds its outputs for 100 ps after the clock edge, which every
-input assumes.
+Every signal that crosses a unit boundary has a boundary time *t*, the time
+after the block's clock pin at which it crosses. The SDC gives the driving
+unit an output delay of 2,500 - (*t* - 250) ps and the receiving unit an
+input delay of *t* - 250 ps, both from the reference register (*t* - 310 ps
+in `hlv_table`), so the two delays of every boundary add up to the clock
+period. Block ports cross at 750 ps, except the APB read data and error, which
+follow the access phase through the register read mux (1,500 ps), and the
+engine's requests, which the select picks after the flops of the cycle
+(1,250 ps). The units are taken to abut, so every unit input is driven by a
+`BUFx2` and every unit output carries 3 fF, the input buffer of the
+neighbouring unit and a short wire.
+
+A block port changes no earlier than 100 ps after the block's clock pin, so
+an input that a block port can reach, directly or through logic outside the
+units, assumes a change 150 ps before the flops clock. Between two units the
+driver holds its output for 40 ps after its flops clock, about one
+clock-to-output delay of a flop at the fast corner, and every output, block
+ports included, is held that long. The receiver assumes 20 ps, because the
+reference registers of two units line up at the slow corner only, and at the
+fast corner, where their trees speed up by different factors, they can differ
+by about 18 ps. For the same reason `syn/pnr_check.sh` asks for 20 ps of setup
+slack at the fast corner.
+
+`make budget` places *t* for every unit port bit. It synthesizes each block
+at its layout configuration with every module kept and times it with every
+flop clocked 250 ps and every macro 310 ps late, and with every crossing into
+a unit charged 80 ps for port buffers and wires (160 ps into `hlv_table`,
+whose port wires cross its macro array). The slack of the worst path through
+a bit is then shared between the two sides in proportion to their delays,
+with at least 100 ps (or half the slack, if less) for each side, because a
+short side, such as a flop that drives a port, grows most in the layout. A
+unit next to a block port takes all of the slack on its side, and an output
+that a block port loads must reach it by the block port's own time. `make
+budget` also lists the unit inputs that only unit flops drive, and every other
+input takes the block's hold time. The times are in `syn/budget_hlv_top.sdc`
+and `syn/budget_hlv_replay_top.sdc`, and `make budget` must be run again when
+the RTL changes.
+
+A unit placed once per thread (`hlv_train_lane`, `hlv_train_queue`) has one
+time per port bit for both instances, and `make pnr` lays it out once for
+each thread, because the thread number changes its logic. `make budget` times
+every instance and gives one time to every group of bits that must agree: the
+bits on one net, and the same port bit of both instances, together with the
+units at the other end of each instance's nets. The time is the mean of the
+bits' own times, held within the range that every net of the group leaves in
+the synthesized block. `make budget` then reads the written file back and
+fails unless the two delays of every boundary of every instance add up to the
+clock period.
 
 `syn/pnr_check.sh` passes a unit only when every net is routed, the router
 reports no DRC violation, every port has its own minimum and maximum delay,
 setup and hold slack are not negative at the slow (WC) and fast (BC)
-corners against that SDC, and the reset recovery and removal paths are
-timed (`hlv_table` has no flops and no reset input).
+corners against that SDC, the unit's tree reaches its reference register
+within the 250 ps (310 ps in `hlv_table`) of the balanced tree at WC, and the
+reset recovery and
+removal paths are timed (`hlv_table` has no flops and no reset input).
 
 The predictor's units, laid out from this release's RTL and budgets (`make
 pnr`), with the worst slack of each check in ps:
@@ -455,19 +488,20 @@ flow's global-routing report, both at WC. `hlv_validate` misses hold by one
 output (`mispredict_o[7]`), which changes 99.4 ps after the clock edge
 against the 100 ps that every input assumes.
 
+Every unit repairs setup and hold after clock tree synthesis in a hook of its
+own (`syn/hlv_cts_repair.tcl`), which may use the hold buffer cells that the
+platform otherwise keeps unused, and as many buffers as it needs, for the
+delay chains of the inputs that a block port can reach. Every repair aims
+10 ps past zero (hold 20 ps in `hlv_table`).
+
 The units use 40% core utilization, except `hlv_train_lane` and
 `hlv_lookup` (30%), `hlv_table` (35%) and `hlv_train_walk` (15%), whose
 thousands of ports need the perimeter.
 
-`hlv_table` has no flops, so every input goes straight to a macro pin and
-its hold check is against the macro clock latency. `syn/hlv_table_macros.tcl`
-places its 80 macros in groups of four whose clock pins meet in one gap, a
-fanout limit of eight keeps the clock leaves short, and a hold repair after
-clock tree synthesis (`syn/hlv_table_hold.tcl`) inserts the delay chains
-that the inputs need, more than the flow's own repair may insert. Against
-this release's budgets it inserted 131 buffers and left 5,324 endpoints
-short of hold, because the inputs now arrive late enough that a delay chain
-would break setup. Its detailed routing took 20 GB in the layout of release
+`hlv_table` has no flops, so every input goes straight to a macro pin.
+`syn/hlv_table_macros.tcl` places its 80 macros in groups of four whose clock
+pins meet in one gap, and a fanout limit of eight keeps the clock leaves
+short. Its detailed routing took 20 GB in the layout of release
 1.0, so `make pnr` needs a machine with more than 20 GB of memory free for
 it.
 
