@@ -688,6 +688,9 @@ byte. ``PSLVERR`` is returned, and the access has no effect, for an address
 that is not in the map, an address that is not a multiple of 4, a write to a
 read-only register, and any access with ``PPROT[0]`` clear (unprivileged).
 A read of a write-only register returns 0.
+``PRDATA`` is 0 in every cycle other than the last cycle (``PSEL``,
+``PENABLE`` and ``PREADY`` high) of a read that returns no ``PSLVERR``,
+and ``PSLVERR`` is low in every cycle other than the last cycle of an access.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -43,7 +43,9 @@ order. Each cycle it does the following, in the order of the specification:
    cycles after issue.
 
 Every response is compared on its reason, value and VPQ entry, and every
-register read on all its bits. An event counter read is compared with the
+register read on all its bits. The read data must be 0 in every other
+cycle and in a write or failed access, and ``pslverr_o`` must be low outside
+the last cycle of an access. An event counter read is compared with the
 events up to two cycles before it, and an occupancy read with the lines at
 the end of the previous cycle.
 
@@ -732,12 +734,14 @@ The model (``dv/replay/hlv_replay_model.svh``) keeps the token tables, the
 register table, the window entries, the verdict stage, the barriers, the
 refetch reports, the select's two ranges and priority thread, the registers
 and the event counters. Each cycle it compares ``ready_o``, the credits,
-the barriers, the refetch reports and the APB read data, and the set of
-requests of each thread, whose slot positions the specification leaves
-free. Barrier and refetch ids are compared exactly, also where the ROB age
-compare leaves the oldest of a cycle's ids open, because the model picks
-them by the port rule of the specification (Commit barrier). It then
-applies the cycle's transfers in the order of the specification:
+the barriers, the refetch reports, the APB read data and error, and the
+set of requests of each thread, whose slot positions the specification
+leaves free. The read data must be 0 in every cycle other than the access
+phase of a read without ``PSLVERR``, and ``pslverr_o`` must be low outside
+the access phase. Barrier and refetch ids are compared exactly, also where
+the ROB age compare leaves the oldest of a cycle's ids open, because the
+model picks them by the port rule of the specification (Commit barrier). It
+then applies the cycle's transfers in the order of the specification:
 acceptances, issue reports, verdicts in their match cycle, flushes, the
 match, acceptances over matches, dispatches slot by slot, column clears,
 and the verdicts entering the pipeline. Counters are compared

@@ -508,6 +508,17 @@ class hlv_replay_model;
       end
     end
 
+    // Check the read data and error outside an error-free read
+    if (!apb_access && out.pslverr !== 1'b0)
+      mismatch("pslverr_o outside the access phase", "0", $sformatf("%b", out.pslverr));
+    if ((!apb_access || apb_error || in.pwrite) && out.prdata !== '0) begin
+      string where;
+      if (!apb_access) where = "prdata_o outside the access phase";
+      else if (apb_error) where = $sformatf("prdata_o of failed access 0x%03h", in.paddr);
+      else where = $sformatf("prdata_o of write 0x%03h", in.paddr);
+      mismatch(where, "0x00000000", $sformatf("0x%08h", out.prdata));
+    end
+
     advance(in, out, apb_access && !apb_error && in.pwrite, apb_address);
     return mismatches;
   endfunction

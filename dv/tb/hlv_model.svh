@@ -1366,9 +1366,19 @@ class hlv_model;
     check(out.pslverr == error, $sformatf("APB %s 0x%03h prot %0d: PSLVERR %0d, expected %0d",
                                           in.pwrite ? "write" : "read", address, in.pprot,
                                           out.pslverr, error));
+    if (error)
+      check(out.prdata === '0, $sformatf("APB failed access 0x%03h: PRDATA 0x%08h, expected 0", address, out.prdata));
+    else if (in.pwrite)
+      check(out.prdata === '0, $sformatf("APB write 0x%03h: PRDATA 0x%08h, expected 0", address, out.prdata));
     if (error) return;
     if (in.pwrite) apb_write(address, in.pwdata, in.pstrb);
     else apb_read(address, out.prdata);
+  endfunction
+
+  // Read data and error outside the last cycle of an access
+  function void apb_quiet(tb_outputs_t out);
+    check(out.pslverr === 1'b0, $sformatf("PSLVERR %b outside an access", out.pslverr));
+    check(out.prdata === '0, $sformatf("PRDATA 0x%08h outside an access", out.prdata));
   endfunction
 
   function bit [31:0] status_value();
@@ -1519,6 +1529,7 @@ class hlv_model;
       check(!out.rsp[p].valid, $sformatf("port %0d: response valid during reset", p));
       for (int t = 0; t < NumThreads; t++)
       check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict during reset", t));
+      apb_quiet(out);
       if (prev_rst_n) do_reset();
       prev_rst_n = 0;
       ready_now = 0;
@@ -1539,6 +1550,7 @@ class hlv_model;
       check(!out.rsp[p].valid, $sformatf("port %0d: response valid while not ready", p));
       for (int t = 0; t < NumThreads; t++)
       check(!out.mispredict[t].valid, $sformatf("thread %0d: mispredict while not ready", t));
+      apb_quiet(out);
       apply_landings(cycle + 1);
       close_cycle();
       cycle++;
@@ -1574,6 +1586,8 @@ class hlv_model;
     if (in.psel && in.penable) begin
       check(out.pready == out.ready, "PREADY differs from ready_o");
       apb_access(in, out);
+    end else begin
+      apb_quiet(out);
     end
     process_flushes(flush_valid, flush_id, free_now);
     for (int i = 0; i < VpqEntries; i++) begin
