@@ -573,7 +573,10 @@ trees missed setup on their inputs and those with longer trees missed hold.
 The model was changed to a balanced block clock tree, with every unit timed
 from a reference register, and the change was reviewed by working concrete
 cases through it before any unit was laid out against it. The review found
-L1 to L7. ``make budget`` and ``make pnr`` are the runs that cover them.
+L1 to L7, and the first layouts against the changed model found L8. The fix
+of L8 was reviewed the same way, by cases worked through small netlists,
+which found L9 to L11. ``make budget`` and ``make pnr`` are the runs that
+cover them.
 
 .. list-table:: Findings of the unit timing model
    :header-rows: 1
@@ -607,7 +610,8 @@ L1 to L7. ``make budget`` and ``make pnr`` are the runs that cover them.
        where the tree is about 35% faster, that is 36 to 49 ps after the
        block's clock pin, short of the 100 ps that the port promises.
      - Serious
-     - Every output holds for 40 ps after its flops clock.
+     - Every output holds for 40 ps after its flops clock, except an output
+       that a block input reaches through logic alone (L8, L10).
      - ``make pnr``
    * - L4
      - Two units whose trees line up at the slow corner speed up by
@@ -634,7 +638,7 @@ L1 to L7. ``make budget`` and ``make pnr`` are the runs that cover them.
        change.
      - Serious
      - The budget lists the inputs that only unit flops drive, and every
-       other input takes the block's hold time.
+       other input takes the block's hold time (L8 and L9 narrow the list).
      - ``make budget``, ``make pnr``
    * - L7
      - The flops of the walk wait counter in ``hlv_train``, outside every
@@ -644,4 +648,52 @@ L1 to L7. ``make budget`` and ``make pnr`` are the runs that cover them.
      - The budget clocks every flop of the block by the balanced tree. The
        counter is in no unit layout (see the README's known issues).
      - ``make budget``
-
+   * - L8
+     - An output that a block input reaches through logic inside the unit
+       must still hold for 40 ps after the flops clock, 190 ps after the
+       input may change, so the unit must pad the path through it.
+       ``hlv_validate`` passes ``wb_req_i`` to its outputs this way and misses
+       hold at BC by 65.6 ps after its repair.
+     - Serious
+     - ``make budget`` marks every unit port bit that a block input reaches
+       through logic alone, from its earliest arrival with every block input
+       but the reset given a time far before the clock edge. Such an output
+       holds only as long as the block inputs, and every input it drives
+       takes the block's hold time, so the receiver pads the path ahead of
+       its own flops. Outputs into ``hlv_table`` keep the hold between
+       units and are padded by their driver, because the table's inputs run
+       straight to macro pins across its array.
+     - ``make budget``, ``make pnr`` (``hlv_validate``)
+   * - L9
+     - A unit placed once per thread has one hold class per port bit. Where a
+       block input reaches an output in one instance only, the output holds
+       only as long as the block inputs, and a receiver of the other
+       instance that it drives through logic outside the units still assumed
+       the hold between units, which no check saw.
+     - Serious
+     - An input holds for the budget between units only when every unit
+       output that drives it, directly or through logic outside the units,
+       holds for it too, in every instance. ``make budget`` also fails when a
+       receiver on the same net assumes a longer hold than its driver gives.
+     - ``make budget``
+   * - L10
+     - An output that a block input reaches and that drives a block output
+       port is checked against the block's hold time from the reference
+       register, taken at 250 ps at both corners. Its paths from the unit's
+       own flops change at the fast corner's tree delay plus one
+       clock-to-output delay after the block's clock pin, which no check
+       compares with the 100 ps of the block port.
+     - Minor
+     - None. The flop paths clear the 100 ps unless the fast corner's tree
+       up to the unit's flops is shorter than about 70 ps. It is listed in
+       the README's known issues.
+     - None
+   * - L11
+     - A unit placed once per thread can take an input that a block input
+       reaches in one instance into an output that holds for the budget
+       between units, through a path that a constant blocks in the other.
+       The layout then pads that path by 190 ps, as before the fix of L8.
+     - Minor
+     - None. It costs hold buffers only, and a layout that cannot pad it
+       fails hold in ``make pnr``.
+     - ``make pnr``

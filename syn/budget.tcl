@@ -462,17 +462,155 @@ foreach key $keys {
   dict set budget $unit $name $time
 }
 
-# Mark the unit inputs that are driven from unit flops in every instance
-set unit_inputs [dict create]
-foreach key $keys {
-  set unit [dict get $key_unit $key]
-  set name [dict get $key_name $key]
-  set driven [dict get $key_block $key]
-  if {[dict exists $unit_inputs $unit $name]} {
-    set driven [expr {$driven && [dict get $unit_inputs $unit $name]}]
+# Find the unit port bits that a block input reaches through logic alone
+# Every block input but the reset is given an earliest time of -10,000 ps, so
+# a leaf pin whose earliest arrival comes before -5,000 ps lies on a path from
+# a block input that passes no flop and no macro and that no constant blocks.
+# A unit output on such a path changes as early as the block input, and so
+# does every unit input it drives, however many units the path crosses.
+# Nothing after this step reads a maximum arrival or a slack.
+set reach_time -10000
+set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+set_input_delay -min $reach_time -clock core_clock $data_inputs
+proc from_block {hier_pin} {
+  global reach_time
+  set ends [net_ends $hier_pin]
+  if {$ends eq ""} {
+    return 0
   }
-  dict set unit_inputs $unit $name $driven
+  lassign $ends driver loads ports
+  if {$driver eq ""} {
+    foreach port $ports {
+      if {[get_property $port direction] eq "input"} {
+        return 1
+      }
+    }
+    return 0
+  }
+  foreach property {arrival_min_rise arrival_min_fall} {
+    set value [get_property $driver $property]
+    if {[string is double -strict $value] && $value < $reach_time / 2.0} {
+      return 1
+    }
+  }
+  return 0
 }
+
+# Find the unit outputs that drive a net, directly or through logic outside the units
+proc net_sources {net visited_name} {
+  upvar $visited_name visited
+  global unit_of
+  set found {}
+  set driver ""
+  set iterator [$net connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    set name [get_full_name $pin]
+    if {[string first / $name] < 0} {
+      continue
+    } elseif {[get_property $pin is_hierarchical]} {
+      set path [string range $name 0 [string last / $name]]
+      if {[get_property $pin direction] eq "output" && [dict exists $unit_of $path]} {
+        lappend found [list [dict get $unit_of $path] [string range $name [string length $path] end]]
+      }
+    } elseif {[get_property $pin direction] eq "output"} {
+      set driver $pin
+    }
+  }
+  $iterator finish
+  if {$driver eq "" || [owner [get_full_name $driver]] ne ""} {
+    return $found
+  }
+  set cell [get_cells -of_objects $driver]
+  set cell_name [get_full_name $cell]
+  if {[info exists visited($cell_name)] || [string match DFF* [get_property $cell ref_name]]} {
+    return $found
+  }
+  set visited($cell_name) 1
+  foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+    foreach input_net [get_nets -quiet -of_objects $input] {
+      lappend found {*}[net_sources $input_net visited]
+    }
+  }
+  return $found
+}
+
+# Tell whether a unit output drives hlv_table
+proc drives_table {hier_pin} {
+  global unit_of
+  set found 0
+  set iterator [[get_nets -of_objects $hier_pin] connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    set name [get_full_name $pin]
+    if {[get_property $pin is_hierarchical] && [get_property $pin direction] eq "input"} {
+      set path [string range $name 0 [string last / $name]]
+      if {[dict exists $unit_of $path] && [dict get $unit_of $path] eq "hlv_table"} {
+        set found 1
+      }
+    }
+  }
+  $iterator finish
+  return $found
+}
+
+# Mark the unit port bits that hold for the budget between units
+# An output is marked when no block input reaches it in any instance. An
+# input is marked when unit flops drive it and every unit output that drives
+# it, directly or through logic outside the units, is marked, in every
+# instance, and a block input reaches it through none but a marked output
+# that drives it directly. Every other bit holds only as long as the block
+# inputs, so the receiver pads the path ahead of its flops. The outputs into
+# hlv_table are the exception: they are marked even where a block input
+# reaches them, because the table's inputs run straight to macro pins across
+# its array, where delay chains have no room, so the driver pads them.
+set unit_held [dict create]
+set unit_direction [dict create]
+set reached 0
+foreach direction {output input} {
+  foreach entry $instances {
+    lassign $entry path unit
+    foreach hier_pin [get_pins -quiet $path/*] {
+      set name [get_property $hier_pin lib_pin_name]
+      if {$name eq "clk_i" || $name eq "rst_ni" ||
+          [get_property $hier_pin direction] ne $direction} {
+        continue
+      }
+      set key $path/$name
+      dict set unit_direction $unit $name $direction
+      set held [expr {![from_block $hier_pin]}]
+      if {!$held} {
+        incr reached
+      }
+      if {$direction eq "output" && !$held} {
+        set held [drives_table $hier_pin]
+      }
+      if {$direction eq "input" && !$held} {
+        set driver [lindex [net_ends $hier_pin] 0]
+        set held [expr {$driver ne "" && [owner [get_full_name $driver]] ne ""}]
+      }
+      if {$direction eq "input" && $held} {
+        set held [dict get $key_block $key]
+        array unset visited
+        array set visited {}
+        foreach net [get_nets -quiet -of_objects $hier_pin] {
+          foreach source [net_sources $net visited] {
+            lassign $source source_unit source_name
+            if {![dict exists $unit_held $source_unit $source_name] ||
+                ![dict get $unit_held $source_unit $source_name]} {
+              set held 0
+            }
+          }
+        }
+      }
+      if {[dict exists $unit_held $unit $name]} {
+        set held [expr {$held && [dict get $unit_held $unit $name]}]
+      }
+      dict set unit_held $unit $name $held
+    }
+  }
+}
+puts "budget: $reached unit port bits reached from block inputs through logic alone"
 
 # Write the times, a bus on one line where its bits agree
 set stream [open $output w]
@@ -497,21 +635,23 @@ foreach unit [lsort [dict keys $budget]] {
     }
   }
 }
-puts $stream "# Unit inputs driven from unit flops only"
-foreach unit [lsort [dict keys $unit_inputs]] {
+puts $stream "# Unit port bits that hold for the budget between units"
+foreach unit [lsort [dict keys $unit_held]] {
   set buses [dict create]
-  dict for {name driven} [dict get $unit_inputs $unit] {
-    dict lappend buses [regsub {\[[0-9]+\]$} $name ""] [list $name $driven]
+  dict for {name held} [dict get $unit_held $unit] {
+    dict lappend buses [regsub {\[[0-9]+\]$} $name ""] [list $name $held]
   }
   foreach bus [lsort [dict keys $buses]] {
     set entries [dict get $buses $bus]
+    set direction [dict get $unit_direction $unit [lindex $entries 0 0]]
+    set command [expr {$direction eq "input" ? "hlv_unit_input" : "hlv_unit_output"}]
     set flags [lsort -unique [lmap item $entries {lindex $item 1}]]
     if {$flags eq "1"} {
-      puts $stream "hlv_unit_input $unit $bus"
+      puts $stream "$command $unit $bus"
     } elseif {[llength $flags] > 1} {
       foreach item [lsort -dictionary -index 0 $entries] {
         if {[lindex $item 1]} {
-          puts $stream "hlv_unit_input $unit [lindex $item 0]"
+          puts $stream "$command $unit [lindex $item 0]"
         }
       }
     }
@@ -525,12 +665,13 @@ puts "budget: wrote $output"
 # bus, else the default time), and compared with the unit port at the other
 # end of the same net.
 set written [dict create]
+set written_held [dict create]
 set stream [open $output r]
 while {[gets $stream line] >= 0} {
   if {[regexp {^hlv_boundary (\S+) (\S+) (-?[0-9]+)$} $line -> unit name time]} {
     dict set written $unit $name $time
-  } elseif {[regexp {^hlv_unit_input (\S+) (\S+)$} $line]} {
-    continue
+  } elseif {[regexp {^hlv_unit_(input|output) (\S+) (\S+)$} $line -> direction unit name]} {
+    dict set written_held $unit $name 1
   } elseif {![string match "#*" $line] && $line ne ""} {
     puts "budget: FAIL unparsed line in $output: $line"
     exit 1
@@ -549,8 +690,15 @@ proc written_time {unit name} {
   return $boundary_time
 }
 
+proc written_held {unit name} {
+  global written_held
+  set bus [regsub {\[[0-9]+\]$} $name ""]
+  return [expr {[dict exists $written_held $unit $name] || [dict exists $written_held $unit $bus]}]
+}
+
 set checked 0
 set mismatches 0
+set short_holds 0
 foreach entry $instances {
   lassign $entry path unit
   foreach hier_pin [get_pins -quiet $path/*] {
@@ -585,11 +733,17 @@ foreach entry $instances {
           puts "budget: MISMATCH $path/$name at $time, $pin_name at $other_time"
         }
       }
+      if {[written_held $other_unit $other_name] && ![written_held $unit $name]} {
+        incr short_holds
+        if {$short_holds <= 20} {
+          puts "budget: SHORT HOLD $pin_name assumes the hold between units, $path/$name holds only as long as the block inputs"
+        }
+      }
     }
     $iterator finish
   }
 }
-puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period"
+puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period, $short_holds with a receiver that assumes a longer hold than its driver gives"
 
 # Check that every unit output reaches the block outputs it drives in time
 set late 0
@@ -601,7 +755,7 @@ dict for {key limit} $key_limit {
   }
 }
 puts "budget: [dict size $key_limit] unit outputs to block ports checked, $late late"
-if {$checked == 0 || $mismatches > 0 || $late > 0} {
+if {$checked == 0 || $mismatches > 0 || $short_holds > 0 || $late > 0} {
   puts "budget: FAIL"
   exit 1
 }

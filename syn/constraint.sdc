@@ -22,11 +22,13 @@ set clock_insertion 250
 set macro_lag 60
 
 # Hold budget
-# A block port changes no earlier than 100 ps after the block's clock pin.
-# Between two units the driver holds its outputs for 40 ps after its flops'
-# clock, about one clock-to-output delay of a flop at the fast corner. The
-# receiver assumes 20 ps, because the reference registers of two units line up
-# at the slow corner only and can differ by about 13 ps at the fast corner.
+# A block port changes no earlier than 100 ps after the block's clock pin,
+# and so can a unit port that a block input other than the reset reaches
+# through logic alone, so its receivers take the same time. Between two units
+# the driver holds its other outputs for 40 ps after its flops' clock, about
+# one clock-to-output delay of a flop at the fast corner. The receiver
+# assumes 20 ps, because the reference registers of two units line up at the
+# slow corner only and can differ by about 13 ps at the fast corner.
 set boundary_hold 100
 set unit_hold_out [expr {$clock_insertion + 40}]
 set unit_hold_in [expr {$clock_insertion + 20}]
@@ -49,13 +51,18 @@ proc hlv_boundary {design port time} {
   }
 }
 
-# Record an input of one unit that only unit flops drive
+# Record a port of one unit that holds for the budget between units
+# syn/budget.tcl lists the ports that hold for the budget between units, and
+# gives its reasons.
 array unset hlv_unit_port
 proc hlv_unit_input {design port} {
   global hlv_design hlv_unit_port
   if {$design eq $hlv_design} {
     set hlv_unit_port($port) 1
   }
+}
+proc hlv_unit_output {design port} {
+  hlv_unit_input $design $port
 }
 
 # Read back the APB data in the cycle of the access
@@ -96,9 +103,9 @@ proc hlv_reference_pin {} {
 # Delay every data port by its boundary time
 # A block top is timed from its clock pin. A unit is timed from its reference
 # register, which clocks reference_time after the block's clock pin, so every
-# time after the block's clock pin moves by that much. An input that a block
-# port can reach takes the block's hold time, and every other input and every
-# output the hold budget between units.
+# time after the block's clock pin moves by that much. A port that a block
+# input can reach takes the block's hold time, and every other port the hold
+# budget between units.
 # rst_ni keeps its input delays and no false path, so recovery and removal are
 # timed after placement, once the reset net is buffered.
 proc hlv_time_of {port} {
@@ -117,12 +124,12 @@ proc hlv_hold_of {port} {
   global hlv_unit_port boundary_hold unit_hold_in unit_hold_out
   set name [get_full_name $port]
   set bus [regsub {\[[0-9]+\]$} $name ""]
-  if {[get_property $port direction] ne "input"} {
-    return $unit_hold_out
-  } elseif {[info exists hlv_unit_port($name)] || [info exists hlv_unit_port($bus)]} {
+  if {![info exists hlv_unit_port($name)] && ![info exists hlv_unit_port($bus)]} {
+    return $boundary_hold
+  } elseif {[get_property $port direction] eq "input"} {
     return $unit_hold_in
   }
-  return $boundary_hold
+  return $unit_hold_out
 }
 
 set block_tops {hlv_top hlv_top_layout hlv_replay_top hlv_replay_top_layout}

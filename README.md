@@ -25,8 +25,8 @@ gives when it flushes from one past the youngest (interface specification,
 ROB age). Both blocks pass `make ci`, `make synth` at 400 MHz with positive
 slack and `make gls`. The units are laid out against boundary budgets in
 which the input and output delays of every unit boundary add up to the
-clock period (see Layout), and `make pnr` signs off only some of them
-against those budgets (see Known issues). The second
+clock period under a balanced block clock tree (see Layout), and `make pnr`
+signs off only some of them against those budgets (see Known issues). The second
 companion block, a memory-dependence predictor, is not built yet (see Known
 issues), and no known issue is a data corruption or a hang while the core
 keeps to the protocol of the interface specification.
@@ -421,12 +421,13 @@ engine's requests, which the select picks after the flops of the cycle
 `BUFx2` and every unit output carries 3 fF, the input buffer of the
 neighbouring unit and a short wire.
 
-A block port changes no earlier than 100 ps after the block's clock pin, so
-an input that a block port can reach, directly or through logic outside the
-units, assumes a change 150 ps before the flops clock. Between two units the
-driver holds its output for 40 ps after its flops clock, about one
-clock-to-output delay of a flop at the fast corner, and every output, block
-ports included, is held that long. The receiver assumes 20 ps, because the
+A block port changes no earlier than 100 ps after the block's clock pin, and
+so can every unit port that a block input reaches through logic alone, in
+this unit or in units before it. Such an input assumes a change 150 ps
+before the flops clock and pads the path to its flops, and such an output
+holds no longer than the block input. Every other output holds for 40 ps
+after its flops clock, about one clock-to-output delay of a flop at the fast
+corner, block ports included. The receiver assumes 20 ps, because the
 reference registers of two units line up at the slow corner only, and at the
 fast corner, where their trees speed up by different factors, they can differ
 by about 18 ps. For the same reason `syn/pnr_check.sh` asks for 20 ps of setup
@@ -442,8 +443,9 @@ with at least 100 ps (or half the slack, if less) for each side, because a
 short side, such as a flop that drives a port, grows most in the layout. A
 unit next to a block port takes all of the slack on its side, and an output
 that a block port loads must reach it by the block port's own time. `make
-budget` also lists the unit inputs that only unit flops drive, and every other
-input takes the block's hold time. The times are in `syn/budget_hlv_top.sdc`
+budget` also lists the unit port bits that no block input reaches through
+logic alone (of the inputs, only those that unit flops drive), and fails when
+a receiver assumes a longer hold than its driver gives. The times are in `syn/budget_hlv_top.sdc`
 and `syn/budget_hlv_replay_top.sdc`, and `make budget` must be run again when
 the RTL changes.
 
@@ -540,37 +542,35 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- `make pnr` signs off 5 of the 15 units against the boundary budgets:
-  `hlv_conf`, `hlv_train_queue`, `hlv_train_walk`, `hlv_replay_token` and
-  `hlv_replay_select`. The others miss, with the figures in the Layout tables. Most
-  misses come from the budget model. It takes a clock tree of 175 ps in
-  every unit, while the laid-out trees run from about 40 ps (`hlv_validate`)
-  to 122 ps (`hlv_alloc`) and more, so a late input of a small unit
-  misses setup (`hlv_alloc` `nru_touch_i` at 2,602 ps against a 122 ps
-  tree). The SDC gives each port one delay for both corners, so an input
-  that goes straight to a flop misses hold at WC, where the unit's own
-  clock tree is slower than the 100 ps hold time of the inputs (`hlv_ctx`,
-  `hlv_alloc`, `hlv_replay_ctx`), and setup at BC, where the tree is faster
-  than the WC time the input delay stands for. An output placed at 2,600 ps
-  leaves its maximum and minimum output delays equal, which the check
-  rejects (`hlv_vpq` `idx_o[12]`). With 80 ps charged per crossing, the
-  predictor at `HlvCfgLayout` has -13 ps of slack on its worst path, and
-  two groups of boundary bits have no time that suits every net of the
-  group (`make budget` names them: `paddr_i[8]` and `prdata_o[4]` of
-  `hlv_ctx`, each 13 ps short). `hlv_table`'s inputs arrive too late
-  for its hold delay chains. The fixes are a clock tree figure per unit,
-  delays per corner at the unit boundaries, and registers on the unit
-  outputs that feed long paths in the next unit. `hlv_lookup`, `hlv_table`
-  and `hlv_replay_window` miss after global routing and were not routed in
-  detail. `hlv_replay_rename`, laid out twice, misses setup at WC by 0.7 ps
-  after detailed routing, its best figure.
+- `make pnr` fails. The figures in the Layout tables come from layouts
+  against earlier budgets, and no unit has been laid out again since the
+  hold budget changed to give every port that a block input reaches the
+  block's hold time. The known causes of the misses follow.
+- An output that a block input reaches and that drives a block output port
+  is timed for hold from its reference register with the tree taken at
+  250 ps at both corners. Its paths from the unit's own flops are not
+  compared with the 100 ps of the block port at the fast corner, which they
+  clear unless the fast corner's tree up to the unit's flops is shorter
+  than about 70 ps (design review L10).
+- `hlv_table` misses setup by 109.8 ps at WC after global routing and was not
+  routed in detail. Its clock tree ends in leaves that drive five macro
+  clock pins over wires of up to 173 ps. The reference macro, the middle one
+  in name order, clocks 446 ps after the unit's clock pin, so an input that
+  reaches a macro clocked at 309 ps (`meta_rd_row_i[11]`) misses setup, and
+  the tree takes longer than the 310 ps of the balanced tree. A tree with leaves next to each group of
+  macros, and a reference chosen by clock arrival, are the fixes. Neither is
+  done.
+- The block's clock insertion is taken as 250 ps at both corners, so at BC,
+  where the trees are about a third faster, an input that a block port can
+  reach is padded for about 90 ps more than it needs.
+- The units are taken to abut, with a `BUFx2` on every input and 3 fF on
+  every output. A longer wire between two units is in no check.
 - The layout is signed off unit by unit only. The little logic of `hlv_top`
-  and `hlv_train` outside the units is in no layout.
-- `hlv_table` needs delay chains on its inputs to meet hold, because its
-  inputs reach the macros straight from the ports while the macro clock
-  pins see several hundred picoseconds of clock latency. Registering the
-  inputs inside the unit would remove them but would add a cycle to every
-  array access, so the design keeps the chains.
+  and `hlv_train` outside the units, the flops of the walk wait counter
+  included, is in no layout.
+- The layout figures come from runs of the same flow steps with four router
+  and timing threads (`NUM_CORES=4`) and several units at once, to fit the
+  machine's 24 GB. `make pnr` runs one unit at a time with every core.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
   `make synth`), because each thread has its own copy of the meta and value
   arrays, and 305,029 cells. Most of the logic is the 64-bit datapath of
