@@ -152,30 +152,6 @@ module hlv_alloc
     return next;
   endfunction
 
-  // Flops of one set with the changes of this cycle: walk clears, then lane
-  // allocations, then the partition clear
-  function automatic hlv_line_flags_t landed_flags(
-      set_t set, logic [NumWays-1:0] valid, logic [NumWays-1:0] owner, set_t [NumLanes-1:0] sets,
-      logic [NumLanes-1:0][NumWays-1:0] allocations, logic [NumWays-1:0] clear,
-      logic partition_clear);
-    hlv_line_flags_t flags;
-    flags.valid = valid;
-    flags.owner = owner;
-    if (sets[WalkLane] == set) begin
-      flags.valid &= ~clear;
-    end
-    for (int lane = 0; lane < NumThreads; lane++) begin
-      if (sets[lane] == set) begin
-        flags.valid |= allocations[lane];
-        flags.owner = (flags.owner & ~allocations[lane]) | (allocations[lane] & {NumWays{1'(lane)}});
-      end
-    end
-    if (partition_clear) begin
-      flags.valid &= ~(flags.owner ^ WayHalf);
-    end
-    return flags;
-  endfunction
-
   // Decode the changes of this cycle
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -191,32 +167,21 @@ module hlv_alloc
   end
 
   // Read ports
+  // A read sees the flops of its set with the changes of this cycle, so it
+  // takes the next state, and its set input passes through the set mux alone.
   always_comb begin
     for (int port = 0; port < NumLookupPorts; port++) begin
-      lookup_flags_o[port] = landed_flags(
-        lookup_flags_set_i[port][SetBits-1:0],
-        valid_q[lookup_flags_set_i[port][SetBits-1:0]],
-        owner_q[lookup_flags_set_i[port][SetBits-1:0]],
-        change_set,
-        alloc_ways,
-        walk_clear,
-        partition_clear_i
-      );
+      lookup_flags_o[port].valid = valid_d[lookup_flags_set_i[port][SetBits-1:0]];
+      lookup_flags_o[port].owner = owner_d[lookup_flags_set_i[port][SetBits-1:0]];
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_flags_o[lane] = landed_flags(
-        lane_flags_set_i[lane][SetBits-1:0],
-        valid_q[lane_flags_set_i[lane][SetBits-1:0]],
-        owner_q[lane_flags_set_i[lane][SetBits-1:0]],
-        change_set,
-        alloc_ways,
-        walk_clear,
-        partition_clear_i
-      );
+      lane_flags_o[lane].valid = valid_d[lane_flags_set_i[lane][SetBits-1:0]];
+      lane_flags_o[lane].owner = owner_d[lane_flags_set_i[lane][SetBits-1:0]];
     end
   end
 
-  // Apply the changes at the end of the cycle, in the order of landed_flags
+  // Apply the changes of this cycle: walk clears, then lane allocations, then
+  // the partition clear
   logic [NumLanes-1:0][NumSets-1:0][NumWays-1:0] change_ways;
 
   always_comb begin
