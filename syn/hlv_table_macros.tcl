@@ -4,7 +4,7 @@
 # Each group holds the macros of one value half-bank, one pair of meta
 # half-banks or one counter slot. The four face one another across a pin
 # channel and a row gap, so that their eight clock pins meet at the group
-# centre and one short clock leaf can drive them.
+# centre, where the clock tree drives them over short wires.
 proc hlv_table_group {escaped_name} {
   set name [string map {\\ {}} $escaped_name]
   if {[regexp {g_value_copy\[(\d)\]\.g_half_bank\[(\d)\]\.g_slot\[(\d)\]} $name -> copy hb slot]} {
