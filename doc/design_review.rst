@@ -575,8 +575,8 @@ from a reference register, and the change was reviewed by working concrete
 cases through it before any unit was laid out against it. The review found
 L1 to L7, and the first layouts against the changed model found L8. The fix
 of L8 was reviewed the same way, by cases worked through small netlists,
-which found L9 to L11. ``make budget`` and ``make pnr`` are the runs that
-cover them.
+which found L9 to L11. The layouts against the fixed model found L12.
+``make budget`` and ``make pnr`` are the runs that cover them.
 
 .. list-table:: Findings of the unit timing model
    :header-rows: 1
@@ -662,7 +662,7 @@ cover them.
        takes the block's hold time, so the receiver pads the path ahead of
        its own flops. Outputs into ``hlv_table`` keep the hold between
        units and are padded by their driver, because the table's inputs run
-       straight to macro pins across its array.
+       straight to macro pins across its array (and see L12).
      - ``make budget``, ``make pnr`` (``hlv_validate``)
    * - L9
      - A unit placed once per thread has one hold class per port bit. Where a
@@ -697,3 +697,20 @@ cover them.
      - None. It costs hold buffers only, and a layout that cannot pad it
        fails hold in ``make pnr``.
      - ``make pnr``
+   * - L12
+     - A bit that a block input reaches and that crosses late in the cycle
+       leaves its receiver too little time for the delay chain that its
+       hold needs, about 180 ps at BC, which takes about 350 ps at WC.
+       ``hlv_replay_window`` took ``lookup_i`` at 2,577 ps and ``vector_i``
+       at about 2,300 ps, ``hlv_replay_ctx`` took ``events_i`` at about
+       2,565 ps, and ``hlv_train_walk`` took ``issue_i`` late, and all three
+       missed hold, by up to 157 ps.
+     - Serious
+     - The driver pads an output that a block input reaches, and holds it
+       for the budget between units, when its time leaves its receivers less
+       than 350 ps of slack. An input driven through logic outside the units
+       holds for that budget when every unit output that drives it does and
+       no block input reaches it by another way. The budget still places
+       such a bit by its maximum delays alone, and counts the delay of the
+       block input as time of the unit that passes it on.
+     - ``make budget``, ``make pnr``

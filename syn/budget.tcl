@@ -25,6 +25,12 @@ set crossing_delay 80
 set table_crossing_delay 160
 set share_floor 100
 
+# Hold padding
+# A chain that holds an input until 20 ps after its flops clock, 170 ps after
+# a block input may change, takes about 180 ps at the fast corner and 350 ps
+# at the slow corner, where its hold buffers are about twice as slow.
+set hold_padding 350
+
 # Read the slow corner and the netlist with its hierarchy
 foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
                     [glob $platform/lib/NLDM/fakeregfile_*x64.lib]] {
@@ -406,6 +412,7 @@ foreach key $keys {
   dict lappend group_keys [root $key] $key
 }
 set key_time [dict create]
+set key_room [dict create]
 set groups 0
 set joined 0
 set conflicts 0
@@ -441,6 +448,7 @@ dict for {group members} $group_keys {
   }
   foreach key $members {
     dict set key_time $key [expr {int(round($time))}]
+    dict set key_room $key [expr {$high - $time}]
   }
 }
 puts "budget: [llength $keys] port bits of [llength $instances] unit instances in $top"
@@ -535,36 +543,38 @@ proc net_sources {net visited_name} {
   return $found
 }
 
-# Tell whether a unit output drives hlv_table
-proc drives_table {hier_pin} {
+# List the units whose inputs a unit output drives directly
+proc driven_units {hier_pin} {
   global unit_of
-  set found 0
+  set units {}
   set iterator [[get_nets -of_objects $hier_pin] connected_pin_iterator]
   while {[$iterator has_next]} {
     set pin [$iterator next]
     set name [get_full_name $pin]
     if {[get_property $pin is_hierarchical] && [get_property $pin direction] eq "input"} {
       set path [string range $name 0 [string last / $name]]
-      if {[dict exists $unit_of $path] && [dict get $unit_of $path] eq "hlv_table"} {
-        set found 1
+      if {[dict exists $unit_of $path]} {
+        lappend units [dict get $unit_of $path]
       }
     }
   }
   $iterator finish
-  return $found
+  return [lsort -unique $units]
 }
 
 # Mark the unit port bits that hold for the budget between units
-# An output is marked when no block input reaches it in any instance. An
-# input is marked when unit flops drive it and every unit output that drives
-# it, directly or through logic outside the units, is marked, in every
-# instance, and a block input reaches it through none but a marked output
-# that drives it directly. Every other bit holds only as long as the block
-# inputs, so the receiver pads the path ahead of its flops. The outputs into
-# hlv_table are the exception: they are marked even where a block input
-# reaches them, because the table's inputs run straight to macro pins across
-# its array, where delay chains have no room, so the driver pads them.
+# An output is marked when no block input reaches it in any instance, or when
+# its driver pads it in any instance. An input is marked when only unit flops
+# drive it, directly or through logic outside the units, and every unit output
+# among them is marked, in every instance. Every other bit holds only as long
+# as the block inputs, so the receiver pads the path ahead of its flops. The
+# driver pads an output that a block input reaches, and so marks it, when it
+# drives hlv_table, whose inputs run straight to macro pins across its array,
+# where delay chains have no room, or when its time leaves its receivers less
+# than hold_padding of slack.
 set unit_held [dict create]
+set output_padded [dict create]
+set padded_outputs 0
 set unit_direction [dict create]
 set reached 0
 foreach direction {output input} {
@@ -582,14 +592,18 @@ foreach direction {output input} {
       if {!$held} {
         incr reached
       }
-      if {$direction eq "output" && !$held} {
-        set held [drives_table $hier_pin]
+      if {$direction eq "output"} {
+        set receivers [driven_units $hier_pin]
+        set loads [lindex [net_ends $hier_pin] 1]
+        set padded [expr {!$held && ([lsearch -exact $receivers hlv_table] >= 0 ||
+                          ([llength $loads] > 0 && [dict exists $key_room $key] &&
+                           [dict get $key_room $key] < $hold_padding))}]
+        if {[dict exists $output_padded $unit $name]} {
+          set padded [expr {$padded || [dict get $output_padded $unit $name]}]
+        }
+        dict set output_padded $unit $name $padded
       }
-      if {$direction eq "input" && !$held} {
-        set driver [lindex [net_ends $hier_pin] 0]
-        set held [expr {$driver ne "" && [owner [get_full_name $driver]] ne ""}]
-      }
-      if {$direction eq "input" && $held} {
+      if {$direction eq "input"} {
         set held [dict get $key_block $key]
         array unset visited
         array set visited {}
@@ -609,7 +623,18 @@ foreach direction {output input} {
       dict set unit_held $unit $name $held
     }
   }
+  if {$direction eq "output"} {
+    dict for {unit names} $output_padded {
+      dict for {name padded} $names {
+        if {$padded} {
+          dict set unit_held $unit $name 1
+          incr padded_outputs
+        }
+      }
+    }
+  }
 }
+puts "budget: $padded_outputs unit output bits that a block input reaches padded by their driver"
 puts "budget: $reached unit port bits reached from block inputs through logic alone"
 
 # Write the times, a bus on one line where its bits agree

@@ -425,7 +425,11 @@ A block port changes no earlier than 100 ps after the block's clock pin, and
 so can every unit port that a block input reaches through logic alone, in
 this unit or in units before it. Such an input assumes a change 150 ps
 before the flops clock and pads the path to its flops, and such an output
-holds no longer than the block input. Every other output holds for 40 ps
+holds no longer than the block input. The driving unit pads such an output
+instead, and holds it like the others, where its time leaves the receivers
+less than 350 ps of slack, the slow-corner delay of that padding, and where
+it drives `hlv_table`, whose inputs run straight to macro pins. Every other
+output holds for 40 ps
 after its flops clock, about one clock-to-output delay of a flop at the fast
 corner, block ports included. The receiver assumes 20 ps, because the
 reference registers of two units line up at the slow corner only, and at the
