@@ -93,12 +93,13 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
-# Keep two tracks between the pins of the small engine units
+# Keep two tracks between the pins of the units with few ports
 # On one track of spacing the pin placer put clk_i and rst_ni of
-# hlv_replay_select and hlv_replay_token side by side on M4, and the router
-# kept one metal spacing violation between their wires in every iteration.
+# hlv_replay_select and hlv_replay_token side by side on M4, and clk_i of
+# hlv_alloc between line_change_i[25] and [26] on M5, and the router kept a
+# metal spacing violation between their wires in every iteration.
 # hlv_replay_ctx has as few pins and takes the same setting.
-ifneq ($(filter hlv_replay_select hlv_replay_token hlv_replay_ctx,$(DESIGN_NAME)),)
+ifneq ($(filter hlv_alloc hlv_replay_select hlv_replay_token hlv_replay_ctx,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 

@@ -28,7 +28,7 @@ set macro_lag 60
 # the driver holds its other outputs for 40 ps after its flops' clock, about
 # one clock-to-output delay of a flop at the fast corner. The receiver
 # assumes 20 ps, because the reference registers of two units line up at the
-# slow corner only and can differ by about 13 ps at the fast corner.
+# slow corner only and can differ by about 18 ps at the fast corner.
 set boundary_hold 100
 set unit_hold_out [expr {$clock_insertion + 40}]
 set unit_hold_in [expr {$clock_insertion + 20}]
