@@ -78,8 +78,9 @@ synth:
 	  cd $(ROOT); \
 	done
 
-# Derive the unit boundary times from each block synthesized at its layout
-# configuration, into syn/budget_hlv_top.sdc and syn/budget_hlv_replay_top.sdc
+# Derive the unit boundary times and hold times from each block synthesized at
+# its layout configuration, into syn/budget_hlv_top.sdc and
+# syn/budget_hlv_replay_top.sdc
 BUDGET_PREDICTOR_UNITS := hlv_validate hlv_conf hlv_ctx hlv_alloc hlv_vpq hlv_train_queue \
   hlv_train_walk hlv_train_lane hlv_lookup hlv_table
 BUDGET_REPLAY_UNITS := hlv_replay_token hlv_replay_rename hlv_replay_window hlv_replay_select \
@@ -91,14 +92,20 @@ budget:
 	cd $(BUILD)/budget/hlv_replay_top && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=hlv_replay_top REPLAY_LAYOUT=1 \
 	  SYNTH_MINIMUM_KEEP_SIZE=0 synth
-	BUDGET_NETLIST=$(BUILD)/budget/hlv_top/results/asap7/hlv_top_layout/base/1_2_yosys.v \
-	  BUDGET_TOP=hlv_top_layout BUDGET_UNITS="$(BUDGET_PREDICTOR_UNITS)" \
-	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -exit syn/budget.tcl
-	BUDGET_NETLIST=$(BUILD)/budget/hlv_replay_top/results/asap7/hlv_replay_top/base/1_2_yosys.v \
-	  BUDGET_TOP=hlv_replay_top BUDGET_UNITS="$(BUDGET_REPLAY_UNITS)" \
-	  BUDGET_OUTPUT=$(ROOT)/syn/budget_hlv_replay_top.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -exit syn/budget.tcl
+	@set -e; for half in "hlv_top hlv_top_layout $(BUDGET_PREDICTOR_UNITS)" \
+	    "hlv_replay_top hlv_replay_top $(BUDGET_REPLAY_UNITS)"; do \
+	  set -- $$half; block=$$1; top=$$2; shift 2; \
+	  netlist=$(BUILD)/budget/$$block/results/asap7/$$top/base/1_2_yosys.v; \
+	  echo "budget: hold margins of $$top"; \
+	  BUDGET_NETLIST=$$netlist BUDGET_TOP=$$top BUDGET_UNITS="$$*" \
+	    BUDGET_HOLD_OUTPUT=$(BUILD)/budget/$$block/hold.txt HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	    openroad -no_init -exit syn/budget_hold.tcl; \
+	  echo "budget: boundary times of $$top"; \
+	  BUDGET_NETLIST=$$netlist BUDGET_TOP=$$top BUDGET_UNITS="$$*" \
+	    BUDGET_HOLD_DATA=$(BUILD)/budget/$$block/hold.txt \
+	    BUDGET_OUTPUT=$(ROOT)/syn/budget_$$block.sdc HLV_ROOT=$(ROOT) FLOW_HOME=$(FLOW_HOME) \
+	    openroad -no_init -exit syn/budget.tcl; \
+	done
 
 # Lay out each unit at the layout configuration, then check every unit
 # The engine's units take HlvReplayCfgLayout through REPLAY_LAYOUT. A unit

@@ -575,8 +575,11 @@ from a reference register, and the change was reviewed by working concrete
 cases through it before any unit was laid out against it. The review found
 L1 to L7, and the first layouts against the changed model found L8. The fix
 of L8 was reviewed the same way, by cases worked through small netlists,
-which found L9 to L11. The layouts against the fixed model found L12.
-``make budget`` and ``make pnr`` are the runs that cover them.
+which found L9 to L11. The layouts against the fixed model found L12 and
+L13. The fix of L13, hold times placed from the fast-corner margins of the
+synthesized block, was reviewed the same way before any unit was laid out
+against it, and the review found L14 to L21. ``make budget`` and ``make pnr``
+are the runs that cover them.
 
 .. list-table:: Findings of the unit timing model
    :header-rows: 1
@@ -714,3 +717,103 @@ which found L9 to L11. The layouts against the fixed model found L12.
        such a bit by its maximum delays alone, and counts the delay of the
        block input as time of the unit that passes it on.
      - ``make budget``, ``make pnr``
+   * - L13
+     - The fix of L12 still takes a bit that a block input reaches to change
+       at 100 ps, whatever logic lies before it, so a chain through several
+       units asks for the full hold chain of about 190 ps at BC at one
+       crossing. ``hlv_vpq`` had to hold ``view_o``, its read mux selected by
+       the index that ``hlv_validate`` passes from ``wb_req_i``, until
+       290 ps and missed BC hold by 73.6 ps, and ``hlv_validate`` missed by
+       43.1 ps from ``view_i[226]`` to ``wb_o[215]``. In the synthesized block
+       the mux output arrives at 177 ps at the earliest and meets hold with
+       6 ps to spare.
+     - Serious
+     - ``make budget`` times the synthesized block at BC with the block
+       inputs at 100 ps and no crossing charge (``syn/budget_hold.tcl``), and
+       gives every reached bit a hold time from its earliest arrival *a* and
+       the earliest change *r* that the paths after it tolerate. With
+       *a* - *r* of 20 ps or more the time lies halfway, and otherwise the
+       receiver pads, or the driver where the receiver lacks the setup
+       slack or is ``hlv_table``. The receiver takes the bit 20 ps earlier.
+     - ``make budget``, ``make pnr`` (``hlv_vpq``, ``hlv_validate``)
+   * - L14
+     - The 20 ps spread is charged at every crossing. A unit that passes a
+       reached bit straight through, between two bits placed halfway, must
+       delay it by its synthesized delay plus 20 ps, although the spread
+       applies once per path, at the capturing unit. With 10 ps of setup
+       slack on that arc the unit cannot pad, where the rule of L12 asked it
+       for nothing.
+     - Serious
+     - None. A feedthrough's two port buffers give most of the 20 ps at BC,
+       and a unit that cannot pad fails hold in ``make pnr``. Charging the
+       spread only on paths into the unit's own flops needs a per-input
+       analysis of the unit's fanout, which is not built.
+     - ``make pnr``
+   * - L15
+     - A receiver time clamped to 100 ps, from a hold time between 100 and
+       120 ps, would fail a net check that asks for 20 ps between driver and
+       receiver.
+     - Serious
+     - The net check accepts a receiver time of the larger of 100 ps and the
+       driver's hold time less 20 ps, which is safe because nothing changes
+       before a block input.
+     - ``make budget``
+   * - L16
+     - Where the receiver of a net driven by a block input lacks setup
+       slack, the rule names the driver to pad, but the driver is the block
+       port, so no one pads and the receiver assumes a later change than the
+       port promises.
+     - Serious
+     - A bit that a block input or logic outside the units drives into a
+       unit keeps 100 ps, so its receiver pads.
+     - ``make budget``
+   * - L17
+     - The hold formulas of the review text take every unit from a
+       reference at 250 ps, while ``hlv_table`` is timed from a macro at
+       310 ps.
+     - Serious
+     - None needed in the flow. ``syn/constraint.sdc`` subtracts the unit's
+       own reference time, 310 ps in ``hlv_table``, from every hold time.
+     - ``make pnr`` (``hlv_table``)
+   * - L18
+     - At BC the macro lag of 60 ps shrinks with the rest of the tree, so a
+       bit that ``hlv_table`` drives can change about 20 ps earlier against
+       the flops of its receiver than the 18 ps spread allows.
+     - Minor
+     - None. The table's outputs are macro read data, which change 218 ps
+       after the macro clock in the macros' timing model at both corners,
+       far after the 290 ps that they must hold for. This is listed with the
+       clock insertion in the README's known issues.
+     - None
+   * - L19
+     - Logic outside the units between two units is in no layout and under
+       no check, so a hold time that credits its synthesized delay can be
+       met in synthesis only.
+     - Serious
+     - A bit driven into a unit through logic outside the units keeps
+       100 ps (L16), so no delay outside the units is credited. The logic
+       itself stays in no layout (README's known issues).
+     - ``make budget``
+   * - L20
+     - Clamping a hold time at 290 ps leaves a receiver whose paths need a
+       later change, a macro pin of ``hlv_table``, with a negative margin
+       that it cannot pad. The macros clock at 310 ps and hold their inputs
+       for 50 ps, so even a bit that only flops drive, held to 290 ps by the
+       budget between units, asks the table for about 90 ps of padding.
+     - Serious
+     - Hold times are not clamped above, except for a bit that another
+       instance holds for the budget between units, which holds no longer
+       than 290 ps. Every bit that a unit drives into ``hlv_table``, held
+       or reached, is held by its driver until the table's paths no longer
+       need it, 20 ps past the earliest change they tolerate.
+     - ``make budget``, ``make pnr`` (``hlv_table``)
+   * - L21
+     - The rule did not say which members of a group give *a* and *r*, or
+       which receiver's slack decides the padding side, and the driver's own
+       setup slack is never checked when it pads.
+     - Minor
+     - *a* and *r* are taken over every member of the group, and the
+       receiver pads only when every member has the slack. The driver's
+       slack is not checked, and a driver that cannot pad fails hold in
+       ``make pnr``.
+     - ``make pnr``

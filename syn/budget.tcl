@@ -26,10 +26,9 @@ set table_crossing_delay 160
 set share_floor 100
 
 # Hold padding
-# A chain that holds an input until 20 ps after its flops clock, 170 ps after
-# a block input may change, takes about 180 ps at the fast corner and 350 ps
-# at the slow corner, where its hold buffers are about twice as slow.
-set hold_padding 350
+# A hold buffer chain at the slow corner takes about 350/170 times its delay
+# at the fast corner, where syn/budget_hold.tcl times the hold margins.
+set hold_padding_ratio [expr {350.0 / 170.0}]
 
 # Read the slow corner and the netlist with its hierarchy
 foreach lib [concat [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
@@ -185,6 +184,15 @@ proc from_units {hier_pin path} {
   return [expr {![glue_from_block $driver visited]}]
 }
 
+# Tell whether a unit output drives the net of a pin directly
+proc from_unit_output {hier_pin} {
+  set ends [net_ends $hier_pin]
+  if {$ends eq "" || [lindex $ends 0] eq ""} {
+    return 0
+  }
+  return [expr {[owner [get_full_name [lindex $ends 0]]] ne ""}]
+}
+
 # Charge every crossing into a unit
 set crossings 0
 foreach entry $instances {
@@ -335,6 +343,7 @@ set key_unit [dict create]
 set key_name [dict create]
 set key_timing [dict create]
 set key_block [dict create]
+set key_direct [dict create]
 set key_limit [dict create]
 set net_keys [dict create]
 foreach entry $instances {
@@ -349,6 +358,7 @@ foreach entry $instances {
     dict set key_unit $key $unit
     dict set key_name $key $name
     dict set key_block $key [from_units $hier_pin $path]
+    dict set key_direct $key [from_unit_output $hier_pin]
     set limit [port_limit $hier_pin]
     if {$limit ne ""} {
       dict set key_limit $key $limit
@@ -563,19 +573,12 @@ proc driven_units {hier_pin} {
 }
 
 # Mark the unit port bits that hold for the budget between units
-# An output is marked when no block input reaches it in any instance, or when
-# its driver pads it in any instance. An input is marked when only unit flops
-# drive it, directly or through logic outside the units, and every unit output
-# among them is marked, in every instance. Every other bit holds only as long
-# as the block inputs, so the receiver pads the path ahead of its flops. The
-# driver pads an output that a block input reaches, and so marks it, when it
-# drives hlv_table, whose inputs run straight to macro pins across its array,
-# where delay chains have no room, or when its time leaves its receivers less
-# than hold_padding of slack.
+# An output is marked when no block input reaches it in any instance. An input
+# is marked when only unit flops drive it, directly or through logic outside
+# the units, and every unit output among them is marked, in every instance.
 set unit_held [dict create]
-set output_padded [dict create]
-set padded_outputs 0
 set unit_direction [dict create]
+set unit_key [dict create]
 set reached 0
 foreach direction {output input} {
   foreach entry $instances {
@@ -588,20 +591,10 @@ foreach direction {output input} {
       }
       set key $path/$name
       dict set unit_direction $unit $name $direction
+      dict set unit_key $unit $name $key
       set held [expr {![from_block $hier_pin]}]
       if {!$held} {
         incr reached
-      }
-      if {$direction eq "output"} {
-        set receivers [driven_units $hier_pin]
-        set loads [lindex [net_ends $hier_pin] 1]
-        set padded [expr {!$held && ([lsearch -exact $receivers hlv_table] >= 0 ||
-                          ([llength $loads] > 0 && [dict exists $key_room $key] &&
-                           [dict get $key_room $key] < $hold_padding))}]
-        if {[dict exists $output_padded $unit $name]} {
-          set padded [expr {$padded || [dict get $output_padded $unit $name]}]
-        }
-        dict set output_padded $unit $name $padded
       }
       if {$direction eq "input"} {
         set held [dict get $key_block $key]
@@ -623,19 +616,171 @@ foreach direction {output input} {
       dict set unit_held $unit $name $held
     }
   }
-  if {$direction eq "output"} {
-    dict for {unit names} $output_padded {
-      dict for {name padded} $names {
-        if {$padded} {
-          dict set unit_held $unit $name 1
-          incr padded_outputs
-        }
-      }
-    }
+}
+puts "budget: $reached unit port bits reached from block inputs through logic alone"
+
+# Read the earliest arrival and hold slack of every bit at the fast corner
+set hold_data [dict create]
+set stream [open $::env(BUDGET_HOLD_DATA) r]
+while {[gets $stream line] >= 0} {
+  if {[regexp {^(\S+) (-?[0-9.]+) (-?[0-9.]+|none)$} $line -> key arrival slack]} {
+    dict set hold_data $key [list $arrival $slack]
+  } elseif {![string match "#*" $line] && $line ne ""} {
+    puts "budget: FAIL unparsed line in $::env(BUDGET_HOLD_DATA): $line"
+    exit 1
   }
 }
-puts "budget: $padded_outputs unit output bits that a block input reaches padded by their driver"
-puts "budget: $reached unit port bits reached from block inputs through logic alone"
+close $stream
+
+# Place the hold time of every bit that a block input reaches
+# The driver holds the bit until h and the receiver takes it to change at
+# h - hold_spread, for the spread of two reference registers at BC. Over the
+# group that shares the bit's time, a is the earliest arrival and r the
+# earliest change that the paths after the bit still meet hold with. Where
+# a - r leaves the spread, h lies halfway. Otherwise one side pads the
+# deficit: the receiver, unless it is hlv_table, whose inputs run straight to
+# macro pins across its array, or its setup slack on the bit cannot take the
+# delay chain, which costs hold_padding_ratio times its BC delay at WC. A bit
+# that no unit receives, or that a block input or logic outside the units
+# drives into a unit, keeps the block ports' own hold, so its receiver pads.
+# A bit that is held for the budget between units in another instance holds
+# no longer than that budget. Every bit into hlv_table, held or reached, is
+# held by its driver until its macro pins no longer need it, because the
+# macros clock 60 ps after the flops and keep a hold time of their own.
+set group_hold [dict create]
+dict for {group members} $group_keys {
+  set arrival 1e30
+  set required -1e30
+  set received 0
+  set table 0
+  set undriven 0
+  set held 0
+  set room 1e30
+  foreach key $members {
+    set unit [dict get $key_unit $key]
+    set name [dict get $key_name $key]
+    if {[dict exists $hold_data $key]} {
+      lassign [dict get $hold_data $key] key_arrival key_slack
+      set arrival [expr {min($arrival, $key_arrival)}]
+      if {$key_slack ne "none"} {
+        set required [expr {max($required, $key_arrival - $key_slack)}]
+      }
+    }
+    if {[dict get $unit_direction $unit $name] eq "input"} {
+      set received 1
+      if {$unit eq "hlv_table"} {
+        set table 1
+      }
+      if {![dict get $key_direct $key]} {
+        set undriven 1
+      }
+    }
+    if {[dict get $unit_held $unit $name]} {
+      set held 1
+    }
+    if {[dict exists $key_room $key]} {
+      set room [expr {min($room, [dict get $key_room $key])}]
+    }
+  }
+  if {$arrival > 1e29} {
+    continue
+  }
+  set slack [expr {$arrival - $required}]
+  if {!$received || $required < -1e29} {
+    set hold $boundary_hold
+    set side none
+  } elseif {$undriven} {
+    set hold $boundary_hold
+    set side receiver
+  } elseif {$slack >= $hold_spread} {
+    set hold [expr {($arrival + $required + $hold_spread) / 2.0}]
+    set side none
+  } elseif {$table || $room < $hold_padding_ratio * ($hold_spread - $slack)} {
+    set hold [expr {$required + $hold_spread}]
+    set side driver
+  } else {
+    set hold $arrival
+    set side receiver
+  }
+  set into_table [expr {$table && !$undriven && $required > -1e29}]
+  if {$into_table} {
+    set hold [expr {max($required + $hold_spread, $held ? $unit_hold_out : $boundary_hold)}]
+    set side driver
+  } elseif {$held} {
+    set hold [expr {min($unit_hold_out, $hold)}]
+  }
+  set hold [expr {int(round(max($boundary_hold, $hold)))}]
+  dict set group_hold $group [list $hold $side $into_table]
+}
+
+# Hold the unit outputs behind logic into hlv_table for the table
+# A table input that only unit flops drive through logic outside the units,
+# the table write selection, is held by the unit outputs before that logic
+# until its macro pins no longer need it. The logic is not credited with any
+# delay, so the table takes the input to change 20 ps before the earliest of
+# those outputs.
+set glue_sources [dict create]
+dict for {name held} [dict get $unit_held hlv_table] {
+  set key [dict get $unit_key hlv_table $name]
+  set group [root $key]
+  if {!$held || [dict get $key_direct $key] || ![dict exists $hold_data $key] ||
+      [lindex [dict get $hold_data $key] 1] eq "none"} {
+    continue
+  }
+  lassign [dict get $hold_data $key] arrival slack
+  set need [expr {int(round($arrival - $slack + $hold_spread))}]
+  array unset visited
+  array set visited {}
+  set sources {}
+  foreach net [get_nets -quiet -of_objects [get_pins $key]] {
+    lappend sources {*}[net_sources $net visited]
+  }
+  if {[llength $sources] == 0} {
+    puts "budget: FAIL no unit output drives hlv_table $name"
+    exit 1
+  }
+  dict set glue_sources $group $sources
+  foreach source $sources {
+    set source_group [root [dict get $unit_key {*}$source]]
+    if {![dict exists $group_hold $source_group]} {
+      puts "budget: FAIL no hold slack at BC for [join $source]"
+      exit 1
+    }
+    lassign [dict get $group_hold $source_group] hold side
+    dict set group_hold $source_group [list [expr {max($hold, $need, $unit_hold_out)}] driver 1]
+  }
+}
+dict for {group sources} $glue_sources {
+  set hold 1e30
+  foreach source $sources {
+    set hold [expr {min($hold, [lindex [dict get $group_hold [root [dict get $unit_key {*}$source]]] 0])}]
+  }
+  dict set group_hold $group [list $hold driver 1]
+}
+puts "budget: [dict size $glue_sources] inputs of hlv_table held by the unit outputs before logic outside the units"
+
+set unit_hold [dict create]
+set padding [dict create none 0 driver 0 receiver 0]
+dict for {unit names} $unit_held {
+  dict for {name held} $names {
+    set group [root [dict get $unit_key $unit $name]]
+    set table [expr {[dict exists $group_hold $group] && [lindex [dict get $group_hold $group] 2]}]
+    if {$held && !$table} {
+      continue
+    }
+    if {![dict exists $group_hold $group]} {
+      puts "budget: FAIL no hold slack at BC for $unit $name"
+      exit 1
+    }
+    lassign [dict get $group_hold $group] hold side
+    dict set unit_hold $unit $name $hold
+    dict set unit_held $unit $name 0
+    dict incr padding $side
+  }
+}
+puts "budget: [dict size $group_hold] groups given a hold time"
+puts [format "budget: reached unit port bits meeting hold %d, padded by receiver %d, by driver %d" \
+        [dict get $padding none] [dict get $padding receiver] [dict get $padding driver]]
 
 # Write the times, a bus on one line where its bits agree
 set stream [open $output w]
@@ -682,6 +827,24 @@ foreach unit [lsort [dict keys $unit_held]] {
     }
   }
 }
+puts $stream "# Hold times of the unit port bits that a block input reaches, in ps"
+foreach unit [lsort [dict keys $unit_hold]] {
+  set buses [dict create]
+  dict for {name hold} [dict get $unit_hold $unit] {
+    dict lappend buses [regsub {\[[0-9]+\]$} $name ""] [list $name $hold]
+  }
+  foreach bus [lsort [dict keys $buses]] {
+    set entries [dict get $buses $bus]
+    set holds [lsort -unique -integer [lmap item $entries {lindex $item 1}]]
+    if {[llength $holds] == 1} {
+      puts $stream "hlv_hold $unit $bus [lindex $holds 0]"
+    } else {
+      foreach item [lsort -dictionary -index 0 $entries] {
+        puts $stream "hlv_hold $unit [lindex $item 0] [lindex $item 1]"
+      }
+    }
+  }
+}
 close $stream
 puts "budget: wrote $output"
 
@@ -691,12 +854,15 @@ puts "budget: wrote $output"
 # end of the same net.
 set written [dict create]
 set written_held [dict create]
+set written_hold [dict create]
 set stream [open $output r]
 while {[gets $stream line] >= 0} {
   if {[regexp {^hlv_boundary (\S+) (\S+) (-?[0-9]+)$} $line -> unit name time]} {
     dict set written $unit $name $time
   } elseif {[regexp {^hlv_unit_(input|output) (\S+) (\S+)$} $line -> direction unit name]} {
     dict set written_held $unit $name 1
+  } elseif {[regexp {^hlv_hold (\S+) (\S+) (-?[0-9]+)$} $line -> unit name hold]} {
+    dict set written_hold $unit $name $hold
   } elseif {![string match "#*" $line] && $line ne ""} {
     puts "budget: FAIL unparsed line in $output: $line"
     exit 1
@@ -715,10 +881,21 @@ proc written_time {unit name} {
   return $boundary_time
 }
 
-proc written_held {unit name} {
-  global written_held
+# Give the hold time of a unit port bit as the layout reads it
+# An output holds until the time returned, and an input is taken to change at it.
+proc written_hold {unit name direction} {
+  global written_held written_hold boundary_hold unit_hold_in unit_hold_out hold_spread
   set bus [regsub {\[[0-9]+\]$} $name ""]
-  return [expr {[dict exists $written_held $unit $name] || [dict exists $written_held $unit $bus]}]
+  if {[dict exists $written_held $unit $name] || [dict exists $written_held $unit $bus]} {
+    return [expr {$direction eq "input" ? $unit_hold_in : $unit_hold_out}]
+  }
+  foreach item [list $name $bus] {
+    if {[dict exists $written_hold $unit $item]} {
+      set hold [dict get $written_hold $unit $item]
+      return [expr {$direction eq "input" ? max($boundary_hold, $hold - $hold_spread) : $hold}]
+    }
+  }
+  return $boundary_hold
 }
 
 set checked 0
@@ -758,17 +935,19 @@ foreach entry $instances {
           puts "budget: MISMATCH $path/$name at $time, $pin_name at $other_time"
         }
       }
-      if {[written_held $other_unit $other_name] && ![written_held $unit $name]} {
+      set hold_out [written_hold $unit $name output]
+      set hold_in [written_hold $other_unit $other_name input]
+      if {$hold_in > max($boundary_hold, $hold_out - $hold_spread)} {
         incr short_holds
         if {$short_holds <= 20} {
-          puts "budget: SHORT HOLD $pin_name assumes the hold between units, $path/$name holds only as long as the block inputs"
+          puts "budget: SHORT HOLD $pin_name assumes a change at $hold_in ps, $path/$name holds until $hold_out ps"
         }
       }
     }
     $iterator finish
   }
 }
-puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period, $short_holds with a receiver that assumes a longer hold than its driver gives"
+puts "budget: $checked unit boundaries checked, $mismatches with delays that do not add up to the period, $short_holds with a receiver that takes a change later than its driver holds for"
 
 # Check that every unit output reaches the block outputs it drives in time
 set late 0

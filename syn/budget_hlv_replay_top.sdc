@@ -2121,24 +2121,124 @@ hlv_boundary hlv_replay_window verdict_i[34] 790
 hlv_boundary hlv_replay_window verdict_i[35] 1309
 # Unit port bits that hold for the budget between units
 hlv_unit_input hlv_replay_ctx barrier_valid_i
-hlv_unit_input hlv_replay_ctx errors_i
-hlv_unit_input hlv_replay_ctx events_i
+hlv_unit_input hlv_replay_ctx events_i[3]
+hlv_unit_input hlv_replay_ctx events_i[4]
+hlv_unit_input hlv_replay_ctx events_i[8]
+hlv_unit_input hlv_replay_ctx events_i[9]
+hlv_unit_input hlv_replay_ctx events_i[10]
+hlv_unit_input hlv_replay_ctx events_i[25]
+hlv_unit_input hlv_replay_ctx events_i[26]
+hlv_unit_input hlv_replay_ctx events_i[30]
+hlv_unit_input hlv_replay_ctx events_i[31]
+hlv_unit_input hlv_replay_ctx events_i[32]
 hlv_unit_input hlv_replay_ctx free_count_i
 hlv_unit_output hlv_replay_ctx mode_o
 hlv_unit_output hlv_replay_ctx pready_o
 hlv_unit_output hlv_replay_ctx ready_o
-hlv_unit_input hlv_replay_rename accept_i
-hlv_unit_input hlv_replay_rename clear_i
+hlv_unit_input hlv_replay_rename accept_i[0]
+hlv_unit_input hlv_replay_rename accept_i[1]
+hlv_unit_input hlv_replay_rename accept_i[2]
+hlv_unit_input hlv_replay_rename accept_i[3]
+hlv_unit_input hlv_replay_rename accept_i[4]
+hlv_unit_input hlv_replay_rename accept_i[5]
+hlv_unit_input hlv_replay_rename accept_i[6]
+hlv_unit_input hlv_replay_rename accept_i[7]
+hlv_unit_input hlv_replay_rename accept_i[8]
+hlv_unit_input hlv_replay_rename accept_i[10]
+hlv_unit_input hlv_replay_rename accept_i[11]
+hlv_unit_input hlv_replay_rename accept_i[12]
+hlv_unit_input hlv_replay_rename accept_i[13]
+hlv_unit_input hlv_replay_rename accept_i[14]
+hlv_unit_input hlv_replay_rename accept_i[15]
+hlv_unit_input hlv_replay_rename accept_i[16]
+hlv_unit_input hlv_replay_rename accept_i[17]
+hlv_unit_input hlv_replay_rename accept_i[18]
+hlv_unit_input hlv_replay_rename accept_i[20]
+hlv_unit_input hlv_replay_rename accept_i[21]
+hlv_unit_input hlv_replay_rename accept_i[22]
+hlv_unit_input hlv_replay_rename accept_i[23]
+hlv_unit_input hlv_replay_rename accept_i[24]
+hlv_unit_input hlv_replay_rename accept_i[25]
+hlv_unit_input hlv_replay_rename accept_i[26]
+hlv_unit_input hlv_replay_rename accept_i[27]
+hlv_unit_input hlv_replay_rename accept_i[28]
+hlv_unit_input hlv_replay_rename accept_i[30]
+hlv_unit_input hlv_replay_rename accept_i[31]
+hlv_unit_input hlv_replay_rename accept_i[32]
+hlv_unit_input hlv_replay_rename accept_i[33]
+hlv_unit_input hlv_replay_rename accept_i[34]
+hlv_unit_input hlv_replay_rename accept_i[35]
+hlv_unit_input hlv_replay_rename accept_i[36]
+hlv_unit_input hlv_replay_rename accept_i[37]
+hlv_unit_input hlv_replay_rename accept_i[38]
+hlv_unit_input hlv_replay_rename clear_i[8]
+hlv_unit_input hlv_replay_rename clear_i[9]
+hlv_unit_input hlv_replay_rename clear_i[10]
+hlv_unit_input hlv_replay_rename clear_i[11]
+hlv_unit_input hlv_replay_rename clear_i[12]
+hlv_unit_input hlv_replay_rename clear_i[13]
+hlv_unit_input hlv_replay_rename clear_i[14]
+hlv_unit_input hlv_replay_rename clear_i[15]
+hlv_unit_input hlv_replay_rename clear_i[24]
+hlv_unit_input hlv_replay_rename clear_i[25]
+hlv_unit_input hlv_replay_rename clear_i[26]
+hlv_unit_input hlv_replay_rename clear_i[27]
+hlv_unit_input hlv_replay_rename clear_i[28]
+hlv_unit_input hlv_replay_rename clear_i[29]
+hlv_unit_input hlv_replay_rename clear_i[30]
+hlv_unit_input hlv_replay_rename clear_i[31]
 hlv_unit_input hlv_replay_rename grant_i[3]
 hlv_unit_input hlv_replay_rename grant_i[8]
 hlv_unit_input hlv_replay_rename grant_i[13]
-hlv_unit_input hlv_replay_rename grant_i[17]
 hlv_unit_input hlv_replay_rename grant_i[18]
-hlv_unit_input hlv_replay_rename grant_i[19]
-hlv_unit_output hlv_replay_rename issue_stale_o
-hlv_unit_input hlv_replay_rename issue_take_i
-hlv_unit_input hlv_replay_rename match_i
-hlv_unit_output hlv_replay_rename vector_o
+hlv_unit_input hlv_replay_rename match_i[8]
+hlv_unit_input hlv_replay_rename match_i[9]
+hlv_unit_input hlv_replay_rename match_i[10]
+hlv_unit_input hlv_replay_rename match_i[11]
+hlv_unit_input hlv_replay_rename match_i[12]
+hlv_unit_input hlv_replay_rename match_i[13]
+hlv_unit_input hlv_replay_rename match_i[14]
+hlv_unit_input hlv_replay_rename match_i[15]
+hlv_unit_input hlv_replay_rename match_i[24]
+hlv_unit_input hlv_replay_rename match_i[25]
+hlv_unit_input hlv_replay_rename match_i[26]
+hlv_unit_input hlv_replay_rename match_i[27]
+hlv_unit_input hlv_replay_rename match_i[28]
+hlv_unit_input hlv_replay_rename match_i[29]
+hlv_unit_input hlv_replay_rename match_i[30]
+hlv_unit_input hlv_replay_rename match_i[31]
+hlv_unit_output hlv_replay_rename vector_o[8]
+hlv_unit_output hlv_replay_rename vector_o[9]
+hlv_unit_output hlv_replay_rename vector_o[10]
+hlv_unit_output hlv_replay_rename vector_o[11]
+hlv_unit_output hlv_replay_rename vector_o[12]
+hlv_unit_output hlv_replay_rename vector_o[13]
+hlv_unit_output hlv_replay_rename vector_o[14]
+hlv_unit_output hlv_replay_rename vector_o[15]
+hlv_unit_output hlv_replay_rename vector_o[24]
+hlv_unit_output hlv_replay_rename vector_o[25]
+hlv_unit_output hlv_replay_rename vector_o[26]
+hlv_unit_output hlv_replay_rename vector_o[27]
+hlv_unit_output hlv_replay_rename vector_o[28]
+hlv_unit_output hlv_replay_rename vector_o[29]
+hlv_unit_output hlv_replay_rename vector_o[30]
+hlv_unit_output hlv_replay_rename vector_o[31]
+hlv_unit_output hlv_replay_rename vector_o[40]
+hlv_unit_output hlv_replay_rename vector_o[41]
+hlv_unit_output hlv_replay_rename vector_o[42]
+hlv_unit_output hlv_replay_rename vector_o[43]
+hlv_unit_output hlv_replay_rename vector_o[44]
+hlv_unit_output hlv_replay_rename vector_o[45]
+hlv_unit_output hlv_replay_rename vector_o[46]
+hlv_unit_output hlv_replay_rename vector_o[47]
+hlv_unit_output hlv_replay_rename vector_o[56]
+hlv_unit_output hlv_replay_rename vector_o[57]
+hlv_unit_output hlv_replay_rename vector_o[58]
+hlv_unit_output hlv_replay_rename vector_o[59]
+hlv_unit_output hlv_replay_rename vector_o[60]
+hlv_unit_output hlv_replay_rename vector_o[61]
+hlv_unit_output hlv_replay_rename vector_o[62]
+hlv_unit_output hlv_replay_rename vector_o[63]
 hlv_unit_output hlv_replay_select accept_o[0]
 hlv_unit_output hlv_replay_select accept_o[1]
 hlv_unit_output hlv_replay_select accept_o[2]
@@ -2180,37 +2280,166 @@ hlv_unit_output hlv_replay_select accept_o[40]
 hlv_unit_output hlv_replay_select accept_o[41]
 hlv_unit_output hlv_replay_select accept_o[42]
 hlv_unit_input hlv_replay_select barrier_i
-hlv_unit_output hlv_replay_select events_o
+hlv_unit_output hlv_replay_select events_o[0]
+hlv_unit_output hlv_replay_select events_o[1]
+hlv_unit_output hlv_replay_select events_o[2]
+hlv_unit_output hlv_replay_select events_o[3]
+hlv_unit_output hlv_replay_select events_o[4]
+hlv_unit_output hlv_replay_select events_o[8]
+hlv_unit_output hlv_replay_select events_o[9]
+hlv_unit_output hlv_replay_select events_o[10]
+hlv_unit_output hlv_replay_select events_o[11]
+hlv_unit_output hlv_replay_select events_o[12]
+hlv_unit_output hlv_replay_select events_o[13]
+hlv_unit_output hlv_replay_select events_o[14]
+hlv_unit_output hlv_replay_select events_o[15]
+hlv_unit_output hlv_replay_select events_o[16]
+hlv_unit_output hlv_replay_select events_o[17]
+hlv_unit_output hlv_replay_select events_o[18]
+hlv_unit_output hlv_replay_select events_o[19]
+hlv_unit_output hlv_replay_select events_o[20]
+hlv_unit_output hlv_replay_select events_o[21]
+hlv_unit_output hlv_replay_select events_o[22]
+hlv_unit_output hlv_replay_select events_o[23]
+hlv_unit_output hlv_replay_select events_o[24]
+hlv_unit_output hlv_replay_select events_o[25]
+hlv_unit_output hlv_replay_select events_o[26]
+hlv_unit_output hlv_replay_select events_o[30]
+hlv_unit_output hlv_replay_select events_o[31]
+hlv_unit_output hlv_replay_select events_o[32]
+hlv_unit_output hlv_replay_select events_o[33]
+hlv_unit_output hlv_replay_select events_o[34]
+hlv_unit_output hlv_replay_select events_o[35]
+hlv_unit_output hlv_replay_select events_o[36]
+hlv_unit_output hlv_replay_select events_o[37]
+hlv_unit_output hlv_replay_select events_o[38]
+hlv_unit_output hlv_replay_select events_o[39]
+hlv_unit_output hlv_replay_select events_o[40]
+hlv_unit_output hlv_replay_select events_o[41]
+hlv_unit_output hlv_replay_select events_o[42]
+hlv_unit_output hlv_replay_select events_o[43]
 hlv_unit_input hlv_replay_select pending_i
 hlv_unit_output hlv_replay_select request_o
-hlv_unit_output hlv_replay_token clear_o
+hlv_unit_output hlv_replay_token clear_o[8]
+hlv_unit_output hlv_replay_token clear_o[9]
+hlv_unit_output hlv_replay_token clear_o[10]
+hlv_unit_output hlv_replay_token clear_o[11]
+hlv_unit_output hlv_replay_token clear_o[12]
+hlv_unit_output hlv_replay_token clear_o[13]
+hlv_unit_output hlv_replay_token clear_o[14]
+hlv_unit_output hlv_replay_token clear_o[15]
+hlv_unit_output hlv_replay_token clear_o[24]
+hlv_unit_output hlv_replay_token clear_o[25]
+hlv_unit_output hlv_replay_token clear_o[26]
+hlv_unit_output hlv_replay_token clear_o[27]
+hlv_unit_output hlv_replay_token clear_o[28]
+hlv_unit_output hlv_replay_token clear_o[29]
+hlv_unit_output hlv_replay_token clear_o[30]
+hlv_unit_output hlv_replay_token clear_o[31]
 hlv_unit_output hlv_replay_token credit_o
-hlv_unit_output hlv_replay_token errors_o
-hlv_unit_output hlv_replay_token events_o
+hlv_unit_output hlv_replay_token errors_o[0]
+hlv_unit_output hlv_replay_token errors_o[1]
+hlv_unit_output hlv_replay_token errors_o[2]
+hlv_unit_output hlv_replay_token errors_o[6]
+hlv_unit_output hlv_replay_token errors_o[7]
+hlv_unit_output hlv_replay_token errors_o[11]
+hlv_unit_output hlv_replay_token errors_o[12]
+hlv_unit_output hlv_replay_token errors_o[13]
+hlv_unit_output hlv_replay_token errors_o[17]
+hlv_unit_output hlv_replay_token errors_o[18]
+hlv_unit_output hlv_replay_token events_o[3]
+hlv_unit_output hlv_replay_token events_o[4]
+hlv_unit_output hlv_replay_token events_o[5]
+hlv_unit_output hlv_replay_token events_o[6]
+hlv_unit_output hlv_replay_token events_o[7]
+hlv_unit_output hlv_replay_token events_o[8]
+hlv_unit_output hlv_replay_token events_o[9]
+hlv_unit_output hlv_replay_token events_o[10]
+hlv_unit_output hlv_replay_token events_o[11]
+hlv_unit_output hlv_replay_token events_o[12]
+hlv_unit_output hlv_replay_token events_o[13]
+hlv_unit_output hlv_replay_token events_o[14]
+hlv_unit_output hlv_replay_token events_o[15]
+hlv_unit_output hlv_replay_token events_o[16]
+hlv_unit_output hlv_replay_token events_o[17]
+hlv_unit_output hlv_replay_token events_o[18]
+hlv_unit_output hlv_replay_token events_o[25]
+hlv_unit_output hlv_replay_token events_o[26]
+hlv_unit_output hlv_replay_token events_o[27]
+hlv_unit_output hlv_replay_token events_o[28]
+hlv_unit_output hlv_replay_token events_o[29]
+hlv_unit_output hlv_replay_token events_o[30]
+hlv_unit_output hlv_replay_token events_o[31]
+hlv_unit_output hlv_replay_token events_o[32]
+hlv_unit_output hlv_replay_token events_o[33]
+hlv_unit_output hlv_replay_token events_o[34]
+hlv_unit_output hlv_replay_token events_o[35]
+hlv_unit_output hlv_replay_token events_o[36]
+hlv_unit_output hlv_replay_token events_o[37]
+hlv_unit_output hlv_replay_token events_o[38]
+hlv_unit_output hlv_replay_token events_o[39]
+hlv_unit_output hlv_replay_token events_o[40]
 hlv_unit_output hlv_replay_token free_count_o
-hlv_unit_input hlv_replay_token free_i
+hlv_unit_input hlv_replay_token free_i[0]
+hlv_unit_input hlv_replay_token free_i[1]
+hlv_unit_input hlv_replay_token free_i[2]
+hlv_unit_input hlv_replay_token free_i[3]
+hlv_unit_input hlv_replay_token free_i[4]
+hlv_unit_input hlv_replay_token free_i[6]
+hlv_unit_input hlv_replay_token free_i[7]
+hlv_unit_input hlv_replay_token free_i[8]
+hlv_unit_input hlv_replay_token free_i[9]
+hlv_unit_input hlv_replay_token free_i[10]
+hlv_unit_input hlv_replay_token free_i[12]
+hlv_unit_input hlv_replay_token free_i[13]
+hlv_unit_input hlv_replay_token free_i[14]
+hlv_unit_input hlv_replay_token free_i[15]
+hlv_unit_input hlv_replay_token free_i[16]
 hlv_unit_output hlv_replay_token grant_o[3]
 hlv_unit_output hlv_replay_token grant_o[8]
 hlv_unit_output hlv_replay_token grant_o[13]
-hlv_unit_output hlv_replay_token grant_o[17]
 hlv_unit_output hlv_replay_token grant_o[18]
-hlv_unit_output hlv_replay_token grant_o[19]
 hlv_unit_output hlv_replay_token live_o
-hlv_unit_output hlv_replay_token lookup_o[0]
-hlv_unit_output hlv_replay_token lookup_o[1]
 hlv_unit_output hlv_replay_token lookup_o[3]
-hlv_unit_output hlv_replay_token lookup_o[4]
-hlv_unit_output hlv_replay_token lookup_o[5]
-hlv_unit_output hlv_replay_token lookup_o[6]
-hlv_unit_output hlv_replay_token lookup_o[7]
 hlv_unit_output hlv_replay_token lookup_o[8]
-hlv_unit_output hlv_replay_token lookup_o[9]
-hlv_unit_output hlv_replay_token lookup_o[10]
-hlv_unit_output hlv_replay_token lookup_o[11]
 hlv_unit_output hlv_replay_token lookup_o[13]
-hlv_unit_output hlv_replay_token lookup_o[14]
 hlv_unit_input hlv_replay_token mode_i
-hlv_unit_output hlv_replay_window accept_dst_o
+hlv_unit_output hlv_replay_window accept_dst_o[0]
+hlv_unit_output hlv_replay_window accept_dst_o[1]
+hlv_unit_output hlv_replay_window accept_dst_o[2]
+hlv_unit_output hlv_replay_window accept_dst_o[3]
+hlv_unit_output hlv_replay_window accept_dst_o[4]
+hlv_unit_output hlv_replay_window accept_dst_o[5]
+hlv_unit_output hlv_replay_window accept_dst_o[6]
+hlv_unit_output hlv_replay_window accept_dst_o[7]
+hlv_unit_output hlv_replay_window accept_dst_o[8]
+hlv_unit_output hlv_replay_window accept_dst_o[10]
+hlv_unit_output hlv_replay_window accept_dst_o[11]
+hlv_unit_output hlv_replay_window accept_dst_o[12]
+hlv_unit_output hlv_replay_window accept_dst_o[13]
+hlv_unit_output hlv_replay_window accept_dst_o[14]
+hlv_unit_output hlv_replay_window accept_dst_o[15]
+hlv_unit_output hlv_replay_window accept_dst_o[16]
+hlv_unit_output hlv_replay_window accept_dst_o[17]
+hlv_unit_output hlv_replay_window accept_dst_o[18]
+hlv_unit_output hlv_replay_window accept_dst_o[20]
+hlv_unit_output hlv_replay_window accept_dst_o[21]
+hlv_unit_output hlv_replay_window accept_dst_o[22]
+hlv_unit_output hlv_replay_window accept_dst_o[23]
+hlv_unit_output hlv_replay_window accept_dst_o[24]
+hlv_unit_output hlv_replay_window accept_dst_o[25]
+hlv_unit_output hlv_replay_window accept_dst_o[26]
+hlv_unit_output hlv_replay_window accept_dst_o[27]
+hlv_unit_output hlv_replay_window accept_dst_o[28]
+hlv_unit_output hlv_replay_window accept_dst_o[30]
+hlv_unit_output hlv_replay_window accept_dst_o[31]
+hlv_unit_output hlv_replay_window accept_dst_o[32]
+hlv_unit_output hlv_replay_window accept_dst_o[33]
+hlv_unit_output hlv_replay_window accept_dst_o[34]
+hlv_unit_output hlv_replay_window accept_dst_o[35]
+hlv_unit_output hlv_replay_window accept_dst_o[36]
+hlv_unit_output hlv_replay_window accept_dst_o[37]
+hlv_unit_output hlv_replay_window accept_dst_o[38]
 hlv_unit_input hlv_replay_window accept_i[0]
 hlv_unit_input hlv_replay_window accept_i[1]
 hlv_unit_input hlv_replay_window accept_i[2]
@@ -2252,33 +2481,415 @@ hlv_unit_input hlv_replay_window accept_i[40]
 hlv_unit_input hlv_replay_window accept_i[41]
 hlv_unit_input hlv_replay_window accept_i[42]
 hlv_unit_output hlv_replay_window barrier_o
-hlv_unit_input hlv_replay_window clear_i
-hlv_unit_output hlv_replay_window errors_o
-hlv_unit_output hlv_replay_window events_o
-hlv_unit_output hlv_replay_window free_o
+hlv_unit_input hlv_replay_window clear_i[8]
+hlv_unit_input hlv_replay_window clear_i[9]
+hlv_unit_input hlv_replay_window clear_i[10]
+hlv_unit_input hlv_replay_window clear_i[11]
+hlv_unit_input hlv_replay_window clear_i[12]
+hlv_unit_input hlv_replay_window clear_i[13]
+hlv_unit_input hlv_replay_window clear_i[14]
+hlv_unit_input hlv_replay_window clear_i[15]
+hlv_unit_input hlv_replay_window clear_i[24]
+hlv_unit_input hlv_replay_window clear_i[25]
+hlv_unit_input hlv_replay_window clear_i[26]
+hlv_unit_input hlv_replay_window clear_i[27]
+hlv_unit_input hlv_replay_window clear_i[28]
+hlv_unit_input hlv_replay_window clear_i[29]
+hlv_unit_input hlv_replay_window clear_i[30]
+hlv_unit_input hlv_replay_window clear_i[31]
+hlv_unit_output hlv_replay_window errors_o[3]
+hlv_unit_output hlv_replay_window errors_o[4]
+hlv_unit_output hlv_replay_window errors_o[5]
+hlv_unit_output hlv_replay_window errors_o[8]
+hlv_unit_output hlv_replay_window errors_o[9]
+hlv_unit_output hlv_replay_window errors_o[10]
+hlv_unit_output hlv_replay_window errors_o[14]
+hlv_unit_output hlv_replay_window errors_o[15]
+hlv_unit_output hlv_replay_window errors_o[16]
+hlv_unit_output hlv_replay_window errors_o[19]
+hlv_unit_output hlv_replay_window errors_o[20]
+hlv_unit_output hlv_replay_window errors_o[21]
+hlv_unit_output hlv_replay_window events_o[0]
+hlv_unit_output hlv_replay_window events_o[1]
+hlv_unit_output hlv_replay_window events_o[2]
+hlv_unit_output hlv_replay_window events_o[3]
+hlv_unit_output hlv_replay_window events_o[4]
+hlv_unit_output hlv_replay_window events_o[5]
+hlv_unit_output hlv_replay_window events_o[6]
+hlv_unit_output hlv_replay_window events_o[7]
+hlv_unit_output hlv_replay_window events_o[8]
+hlv_unit_output hlv_replay_window events_o[9]
+hlv_unit_output hlv_replay_window events_o[10]
+hlv_unit_output hlv_replay_window events_o[19]
+hlv_unit_output hlv_replay_window events_o[20]
+hlv_unit_output hlv_replay_window events_o[21]
+hlv_unit_output hlv_replay_window events_o[22]
+hlv_unit_output hlv_replay_window events_o[23]
+hlv_unit_output hlv_replay_window events_o[24]
+hlv_unit_output hlv_replay_window events_o[25]
+hlv_unit_output hlv_replay_window events_o[26]
+hlv_unit_output hlv_replay_window events_o[27]
+hlv_unit_output hlv_replay_window events_o[28]
+hlv_unit_output hlv_replay_window events_o[29]
+hlv_unit_output hlv_replay_window events_o[30]
+hlv_unit_output hlv_replay_window events_o[31]
+hlv_unit_output hlv_replay_window events_o[32]
+hlv_unit_output hlv_replay_window events_o[41]
+hlv_unit_output hlv_replay_window events_o[42]
+hlv_unit_output hlv_replay_window events_o[43]
+hlv_unit_output hlv_replay_window free_o[0]
+hlv_unit_output hlv_replay_window free_o[1]
+hlv_unit_output hlv_replay_window free_o[2]
+hlv_unit_output hlv_replay_window free_o[3]
+hlv_unit_output hlv_replay_window free_o[4]
+hlv_unit_output hlv_replay_window free_o[6]
+hlv_unit_output hlv_replay_window free_o[7]
+hlv_unit_output hlv_replay_window free_o[8]
+hlv_unit_output hlv_replay_window free_o[9]
+hlv_unit_output hlv_replay_window free_o[10]
+hlv_unit_output hlv_replay_window free_o[12]
+hlv_unit_output hlv_replay_window free_o[13]
+hlv_unit_output hlv_replay_window free_o[14]
+hlv_unit_output hlv_replay_window free_o[15]
+hlv_unit_output hlv_replay_window free_o[16]
 hlv_unit_input hlv_replay_window grant_i[3]
 hlv_unit_input hlv_replay_window grant_i[8]
 hlv_unit_input hlv_replay_window grant_i[13]
-hlv_unit_input hlv_replay_window grant_i[17]
 hlv_unit_input hlv_replay_window grant_i[18]
-hlv_unit_input hlv_replay_window grant_i[19]
-hlv_unit_input hlv_replay_window issue_stale_i
-hlv_unit_output hlv_replay_window issue_take_o
 hlv_unit_input hlv_replay_window live_i
-hlv_unit_input hlv_replay_window lookup_i[0]
-hlv_unit_input hlv_replay_window lookup_i[1]
 hlv_unit_input hlv_replay_window lookup_i[3]
-hlv_unit_input hlv_replay_window lookup_i[4]
-hlv_unit_input hlv_replay_window lookup_i[5]
-hlv_unit_input hlv_replay_window lookup_i[6]
-hlv_unit_input hlv_replay_window lookup_i[7]
 hlv_unit_input hlv_replay_window lookup_i[8]
-hlv_unit_input hlv_replay_window lookup_i[9]
-hlv_unit_input hlv_replay_window lookup_i[10]
-hlv_unit_input hlv_replay_window lookup_i[11]
 hlv_unit_input hlv_replay_window lookup_i[13]
-hlv_unit_input hlv_replay_window lookup_i[14]
-hlv_unit_output hlv_replay_window match_o
+hlv_unit_output hlv_replay_window match_o[8]
+hlv_unit_output hlv_replay_window match_o[9]
+hlv_unit_output hlv_replay_window match_o[10]
+hlv_unit_output hlv_replay_window match_o[11]
+hlv_unit_output hlv_replay_window match_o[12]
+hlv_unit_output hlv_replay_window match_o[13]
+hlv_unit_output hlv_replay_window match_o[14]
+hlv_unit_output hlv_replay_window match_o[15]
+hlv_unit_output hlv_replay_window match_o[24]
+hlv_unit_output hlv_replay_window match_o[25]
+hlv_unit_output hlv_replay_window match_o[26]
+hlv_unit_output hlv_replay_window match_o[27]
+hlv_unit_output hlv_replay_window match_o[28]
+hlv_unit_output hlv_replay_window match_o[29]
+hlv_unit_output hlv_replay_window match_o[30]
+hlv_unit_output hlv_replay_window match_o[31]
 hlv_unit_output hlv_replay_window pending_o
 hlv_unit_output hlv_replay_window refetch_o
-hlv_unit_input hlv_replay_window vector_i
+hlv_unit_input hlv_replay_window vector_i[8]
+hlv_unit_input hlv_replay_window vector_i[9]
+hlv_unit_input hlv_replay_window vector_i[10]
+hlv_unit_input hlv_replay_window vector_i[11]
+hlv_unit_input hlv_replay_window vector_i[12]
+hlv_unit_input hlv_replay_window vector_i[13]
+hlv_unit_input hlv_replay_window vector_i[14]
+hlv_unit_input hlv_replay_window vector_i[15]
+hlv_unit_input hlv_replay_window vector_i[24]
+hlv_unit_input hlv_replay_window vector_i[25]
+hlv_unit_input hlv_replay_window vector_i[26]
+hlv_unit_input hlv_replay_window vector_i[27]
+hlv_unit_input hlv_replay_window vector_i[28]
+hlv_unit_input hlv_replay_window vector_i[29]
+hlv_unit_input hlv_replay_window vector_i[30]
+hlv_unit_input hlv_replay_window vector_i[31]
+hlv_unit_input hlv_replay_window vector_i[40]
+hlv_unit_input hlv_replay_window vector_i[41]
+hlv_unit_input hlv_replay_window vector_i[42]
+hlv_unit_input hlv_replay_window vector_i[43]
+hlv_unit_input hlv_replay_window vector_i[44]
+hlv_unit_input hlv_replay_window vector_i[45]
+hlv_unit_input hlv_replay_window vector_i[46]
+hlv_unit_input hlv_replay_window vector_i[47]
+hlv_unit_input hlv_replay_window vector_i[56]
+hlv_unit_input hlv_replay_window vector_i[57]
+hlv_unit_input hlv_replay_window vector_i[58]
+hlv_unit_input hlv_replay_window vector_i[59]
+hlv_unit_input hlv_replay_window vector_i[60]
+hlv_unit_input hlv_replay_window vector_i[61]
+hlv_unit_input hlv_replay_window vector_i[62]
+hlv_unit_input hlv_replay_window vector_i[63]
+# Hold times of the unit port bits that a block input reaches, in ps
+hlv_hold hlv_replay_ctx errors_i 100
+hlv_hold hlv_replay_ctx events_i 100
+hlv_hold hlv_replay_ctx paddr_i 100
+hlv_hold hlv_replay_ctx penable_i 100
+hlv_hold hlv_replay_ctx pprot_i 100
+hlv_hold hlv_replay_ctx prdata_o 100
+hlv_hold hlv_replay_ctx psel_i 100
+hlv_hold hlv_replay_ctx pslverr_o 100
+hlv_hold hlv_replay_ctx pstrb_i 100
+hlv_hold hlv_replay_ctx pwdata_i 100
+hlv_hold hlv_replay_ctx pwrite_i 100
+hlv_hold hlv_replay_rename accept_i[9] 157
+hlv_hold hlv_replay_rename accept_i[19] 157
+hlv_hold hlv_replay_rename accept_i[29] 155
+hlv_hold hlv_replay_rename accept_i[39] 157
+hlv_hold hlv_replay_rename clear_i[0] 160
+hlv_hold hlv_replay_rename clear_i[1] 170
+hlv_hold hlv_replay_rename clear_i[2] 243
+hlv_hold hlv_replay_rename clear_i[3] 179
+hlv_hold hlv_replay_rename clear_i[4] 182
+hlv_hold hlv_replay_rename clear_i[5] 248
+hlv_hold hlv_replay_rename clear_i[6] 241
+hlv_hold hlv_replay_rename clear_i[7] 190
+hlv_hold hlv_replay_rename clear_i[16] 186
+hlv_hold hlv_replay_rename clear_i[17] 182
+hlv_hold hlv_replay_rename clear_i[18] 206
+hlv_hold hlv_replay_rename clear_i[19] 265
+hlv_hold hlv_replay_rename clear_i[20] 253
+hlv_hold hlv_replay_rename clear_i[21] 249
+hlv_hold hlv_replay_rename clear_i[22] 184
+hlv_hold hlv_replay_rename clear_i[23] 187
+hlv_hold hlv_replay_rename dispatch_i 100
+hlv_hold hlv_replay_rename grant_i[0] 154
+hlv_hold hlv_replay_rename grant_i[1] 140
+hlv_hold hlv_replay_rename grant_i[2] 158
+hlv_hold hlv_replay_rename grant_i[4] 137
+hlv_hold hlv_replay_rename grant_i[5] 152
+hlv_hold hlv_replay_rename grant_i[6] 162
+hlv_hold hlv_replay_rename grant_i[7] 173
+hlv_hold hlv_replay_rename grant_i[9] 166
+hlv_hold hlv_replay_rename grant_i[10] 176
+hlv_hold hlv_replay_rename grant_i[11] 177
+hlv_hold hlv_replay_rename grant_i[12] 160
+hlv_hold hlv_replay_rename grant_i[14] 137
+hlv_hold hlv_replay_rename grant_i[15] 165
+hlv_hold hlv_replay_rename grant_i[16] 171
+hlv_hold hlv_replay_rename grant_i[17] 159
+hlv_hold hlv_replay_rename grant_i[19] 112
+hlv_hold hlv_replay_rename issue_i 100
+hlv_hold hlv_replay_rename issue_stale_o[0] 130
+hlv_hold hlv_replay_rename issue_stale_o[1] 130
+hlv_hold hlv_replay_rename issue_stale_o[2] 136
+hlv_hold hlv_replay_rename issue_stale_o[3] 129
+hlv_hold hlv_replay_rename issue_stale_o[4] 129
+hlv_hold hlv_replay_rename issue_stale_o[5] 128
+hlv_hold hlv_replay_rename issue_take_i[0] 222
+hlv_hold hlv_replay_rename issue_take_i[1] 229
+hlv_hold hlv_replay_rename issue_take_i[2] 142
+hlv_hold hlv_replay_rename issue_take_i[3] 151
+hlv_hold hlv_replay_rename issue_take_i[4] 222
+hlv_hold hlv_replay_rename issue_take_i[5] 134
+hlv_hold hlv_replay_rename match_i[0] 224
+hlv_hold hlv_replay_rename match_i[1] 220
+hlv_hold hlv_replay_rename match_i[2] 223
+hlv_hold hlv_replay_rename match_i[3] 226
+hlv_hold hlv_replay_rename match_i[4] 218
+hlv_hold hlv_replay_rename match_i[5] 214
+hlv_hold hlv_replay_rename match_i[6] 215
+hlv_hold hlv_replay_rename match_i[7] 213
+hlv_hold hlv_replay_rename match_i[16] 232
+hlv_hold hlv_replay_rename match_i[17] 219
+hlv_hold hlv_replay_rename match_i[18] 235
+hlv_hold hlv_replay_rename match_i[19] 219
+hlv_hold hlv_replay_rename match_i[20] 229
+hlv_hold hlv_replay_rename match_i[21] 226
+hlv_hold hlv_replay_rename match_i[22] 224
+hlv_hold hlv_replay_rename match_i[23] 226
+hlv_hold hlv_replay_rename vector_o[0] 277
+hlv_hold hlv_replay_rename vector_o[1] 277
+hlv_hold hlv_replay_rename vector_o[2] 277
+hlv_hold hlv_replay_rename vector_o[3] 277
+hlv_hold hlv_replay_rename vector_o[4] 277
+hlv_hold hlv_replay_rename vector_o[5] 277
+hlv_hold hlv_replay_rename vector_o[6] 277
+hlv_hold hlv_replay_rename vector_o[7] 277
+hlv_hold hlv_replay_rename vector_o[16] 277
+hlv_hold hlv_replay_rename vector_o[17] 277
+hlv_hold hlv_replay_rename vector_o[18] 277
+hlv_hold hlv_replay_rename vector_o[19] 277
+hlv_hold hlv_replay_rename vector_o[20] 274
+hlv_hold hlv_replay_rename vector_o[21] 277
+hlv_hold hlv_replay_rename vector_o[22] 277
+hlv_hold hlv_replay_rename vector_o[23] 277
+hlv_hold hlv_replay_rename vector_o[32] 269
+hlv_hold hlv_replay_rename vector_o[33] 269
+hlv_hold hlv_replay_rename vector_o[34] 269
+hlv_hold hlv_replay_rename vector_o[35] 269
+hlv_hold hlv_replay_rename vector_o[36] 269
+hlv_hold hlv_replay_rename vector_o[37] 269
+hlv_hold hlv_replay_rename vector_o[38] 269
+hlv_hold hlv_replay_rename vector_o[39] 269
+hlv_hold hlv_replay_rename vector_o[48] 274
+hlv_hold hlv_replay_rename vector_o[49] 269
+hlv_hold hlv_replay_rename vector_o[50] 268
+hlv_hold hlv_replay_rename vector_o[51] 268
+hlv_hold hlv_replay_rename vector_o[52] 268
+hlv_hold hlv_replay_rename vector_o[53] 269
+hlv_hold hlv_replay_rename vector_o[54] 269
+hlv_hold hlv_replay_rename vector_o[55] 271
+hlv_hold hlv_replay_select accept_o 124
+hlv_hold hlv_replay_select events_o 100
+hlv_hold hlv_replay_select ready_i 100
+hlv_hold hlv_replay_token clear_o[0] 160
+hlv_hold hlv_replay_token clear_o[1] 170
+hlv_hold hlv_replay_token clear_o[2] 243
+hlv_hold hlv_replay_token clear_o[3] 179
+hlv_hold hlv_replay_token clear_o[4] 182
+hlv_hold hlv_replay_token clear_o[5] 248
+hlv_hold hlv_replay_token clear_o[6] 241
+hlv_hold hlv_replay_token clear_o[7] 190
+hlv_hold hlv_replay_token clear_o[16] 186
+hlv_hold hlv_replay_token clear_o[17] 182
+hlv_hold hlv_replay_token clear_o[18] 206
+hlv_hold hlv_replay_token clear_o[19] 265
+hlv_hold hlv_replay_token clear_o[20] 253
+hlv_hold hlv_replay_token clear_o[21] 249
+hlv_hold hlv_replay_token clear_o[22] 184
+hlv_hold hlv_replay_token clear_o[23] 187
+hlv_hold hlv_replay_token dispatch_i 100
+hlv_hold hlv_replay_token errors_o 100
+hlv_hold hlv_replay_token events_o 100
+hlv_hold hlv_replay_token flush_i 100
+hlv_hold hlv_replay_token free_i[5] 202
+hlv_hold hlv_replay_token free_i[11] 215
+hlv_hold hlv_replay_token free_i[17] 195
+hlv_hold hlv_replay_token grant_o[0] 154
+hlv_hold hlv_replay_token grant_o[1] 140
+hlv_hold hlv_replay_token grant_o[2] 158
+hlv_hold hlv_replay_token grant_o[4] 137
+hlv_hold hlv_replay_token grant_o[5] 152
+hlv_hold hlv_replay_token grant_o[6] 162
+hlv_hold hlv_replay_token grant_o[7] 173
+hlv_hold hlv_replay_token grant_o[9] 166
+hlv_hold hlv_replay_token grant_o[10] 176
+hlv_hold hlv_replay_token grant_o[11] 177
+hlv_hold hlv_replay_token grant_o[12] 160
+hlv_hold hlv_replay_token grant_o[14] 137
+hlv_hold hlv_replay_token grant_o[15] 165
+hlv_hold hlv_replay_token grant_o[16] 171
+hlv_hold hlv_replay_token grant_o[17] 159
+hlv_hold hlv_replay_token grant_o[19] 112
+hlv_hold hlv_replay_token lookup_o[0] 279
+hlv_hold hlv_replay_token lookup_o[1] 279
+hlv_hold hlv_replay_token lookup_o[2] 157
+hlv_hold hlv_replay_token lookup_o[4] 166
+hlv_hold hlv_replay_token lookup_o[5] 279
+hlv_hold hlv_replay_token lookup_o[6] 279
+hlv_hold hlv_replay_token lookup_o[7] 157
+hlv_hold hlv_replay_token lookup_o[9] 171
+hlv_hold hlv_replay_token lookup_o[10] 279
+hlv_hold hlv_replay_token lookup_o[11] 279
+hlv_hold hlv_replay_token lookup_o[12] 156
+hlv_hold hlv_replay_token lookup_o[14] 161
+hlv_hold hlv_replay_token verdict_i 100
+hlv_hold hlv_replay_window accept_dst_o[9] 157
+hlv_hold hlv_replay_window accept_dst_o[19] 157
+hlv_hold hlv_replay_window accept_dst_o[29] 155
+hlv_hold hlv_replay_window accept_dst_o[39] 157
+hlv_hold hlv_replay_window accept_i 124
+hlv_hold hlv_replay_window clear_i[0] 160
+hlv_hold hlv_replay_window clear_i[1] 170
+hlv_hold hlv_replay_window clear_i[2] 243
+hlv_hold hlv_replay_window clear_i[3] 179
+hlv_hold hlv_replay_window clear_i[4] 182
+hlv_hold hlv_replay_window clear_i[5] 248
+hlv_hold hlv_replay_window clear_i[6] 241
+hlv_hold hlv_replay_window clear_i[7] 190
+hlv_hold hlv_replay_window clear_i[16] 186
+hlv_hold hlv_replay_window clear_i[17] 182
+hlv_hold hlv_replay_window clear_i[18] 206
+hlv_hold hlv_replay_window clear_i[19] 265
+hlv_hold hlv_replay_window clear_i[20] 253
+hlv_hold hlv_replay_window clear_i[21] 249
+hlv_hold hlv_replay_window clear_i[22] 184
+hlv_hold hlv_replay_window clear_i[23] 187
+hlv_hold hlv_replay_window dispatch_i 100
+hlv_hold hlv_replay_window errors_o 100
+hlv_hold hlv_replay_window events_o 100
+hlv_hold hlv_replay_window flush_i 100
+hlv_hold hlv_replay_window free_o[5] 202
+hlv_hold hlv_replay_window free_o[11] 215
+hlv_hold hlv_replay_window free_o[17] 195
+hlv_hold hlv_replay_window grant_i[0] 154
+hlv_hold hlv_replay_window grant_i[1] 140
+hlv_hold hlv_replay_window grant_i[2] 158
+hlv_hold hlv_replay_window grant_i[4] 137
+hlv_hold hlv_replay_window grant_i[5] 152
+hlv_hold hlv_replay_window grant_i[6] 162
+hlv_hold hlv_replay_window grant_i[7] 173
+hlv_hold hlv_replay_window grant_i[9] 166
+hlv_hold hlv_replay_window grant_i[10] 176
+hlv_hold hlv_replay_window grant_i[11] 177
+hlv_hold hlv_replay_window grant_i[12] 160
+hlv_hold hlv_replay_window grant_i[14] 137
+hlv_hold hlv_replay_window grant_i[15] 165
+hlv_hold hlv_replay_window grant_i[16] 171
+hlv_hold hlv_replay_window grant_i[17] 159
+hlv_hold hlv_replay_window grant_i[19] 112
+hlv_hold hlv_replay_window issue_i 100
+hlv_hold hlv_replay_window issue_stale_i[0] 130
+hlv_hold hlv_replay_window issue_stale_i[1] 130
+hlv_hold hlv_replay_window issue_stale_i[2] 136
+hlv_hold hlv_replay_window issue_stale_i[3] 129
+hlv_hold hlv_replay_window issue_stale_i[4] 129
+hlv_hold hlv_replay_window issue_stale_i[5] 128
+hlv_hold hlv_replay_window issue_take_o[0] 222
+hlv_hold hlv_replay_window issue_take_o[1] 229
+hlv_hold hlv_replay_window issue_take_o[2] 142
+hlv_hold hlv_replay_window issue_take_o[3] 151
+hlv_hold hlv_replay_window issue_take_o[4] 222
+hlv_hold hlv_replay_window issue_take_o[5] 134
+hlv_hold hlv_replay_window lookup_i[0] 279
+hlv_hold hlv_replay_window lookup_i[1] 279
+hlv_hold hlv_replay_window lookup_i[2] 157
+hlv_hold hlv_replay_window lookup_i[4] 166
+hlv_hold hlv_replay_window lookup_i[5] 279
+hlv_hold hlv_replay_window lookup_i[6] 279
+hlv_hold hlv_replay_window lookup_i[7] 157
+hlv_hold hlv_replay_window lookup_i[9] 171
+hlv_hold hlv_replay_window lookup_i[10] 279
+hlv_hold hlv_replay_window lookup_i[11] 279
+hlv_hold hlv_replay_window lookup_i[12] 156
+hlv_hold hlv_replay_window lookup_i[14] 161
+hlv_hold hlv_replay_window match_o[0] 224
+hlv_hold hlv_replay_window match_o[1] 220
+hlv_hold hlv_replay_window match_o[2] 223
+hlv_hold hlv_replay_window match_o[3] 226
+hlv_hold hlv_replay_window match_o[4] 218
+hlv_hold hlv_replay_window match_o[5] 214
+hlv_hold hlv_replay_window match_o[6] 215
+hlv_hold hlv_replay_window match_o[7] 213
+hlv_hold hlv_replay_window match_o[16] 232
+hlv_hold hlv_replay_window match_o[17] 219
+hlv_hold hlv_replay_window match_o[18] 235
+hlv_hold hlv_replay_window match_o[19] 219
+hlv_hold hlv_replay_window match_o[20] 229
+hlv_hold hlv_replay_window match_o[21] 226
+hlv_hold hlv_replay_window match_o[22] 224
+hlv_hold hlv_replay_window match_o[23] 226
+hlv_hold hlv_replay_window vector_i[0] 277
+hlv_hold hlv_replay_window vector_i[1] 277
+hlv_hold hlv_replay_window vector_i[2] 277
+hlv_hold hlv_replay_window vector_i[3] 277
+hlv_hold hlv_replay_window vector_i[4] 277
+hlv_hold hlv_replay_window vector_i[5] 277
+hlv_hold hlv_replay_window vector_i[6] 277
+hlv_hold hlv_replay_window vector_i[7] 277
+hlv_hold hlv_replay_window vector_i[16] 277
+hlv_hold hlv_replay_window vector_i[17] 277
+hlv_hold hlv_replay_window vector_i[18] 277
+hlv_hold hlv_replay_window vector_i[19] 277
+hlv_hold hlv_replay_window vector_i[20] 274
+hlv_hold hlv_replay_window vector_i[21] 277
+hlv_hold hlv_replay_window vector_i[22] 277
+hlv_hold hlv_replay_window vector_i[23] 277
+hlv_hold hlv_replay_window vector_i[32] 269
+hlv_hold hlv_replay_window vector_i[33] 269
+hlv_hold hlv_replay_window vector_i[34] 269
+hlv_hold hlv_replay_window vector_i[35] 269
+hlv_hold hlv_replay_window vector_i[36] 269
+hlv_hold hlv_replay_window vector_i[37] 269
+hlv_hold hlv_replay_window vector_i[38] 269
+hlv_hold hlv_replay_window vector_i[39] 269
+hlv_hold hlv_replay_window vector_i[48] 274
+hlv_hold hlv_replay_window vector_i[49] 269
+hlv_hold hlv_replay_window vector_i[50] 268
+hlv_hold hlv_replay_window vector_i[51] 268
+hlv_hold hlv_replay_window vector_i[52] 268
+hlv_hold hlv_replay_window vector_i[53] 269
+hlv_hold hlv_replay_window vector_i[54] 269
+hlv_hold hlv_replay_window vector_i[55] 271
+hlv_hold hlv_replay_window verdict_i 100

@@ -19363,26 +19363,144 @@ hlv_unit_input hlv_alloc partition_clear_i
 hlv_unit_input hlv_alloc victim_req_i
 hlv_unit_output hlv_alloc victim_rsp_o
 hlv_unit_output hlv_conf conf_predict_o
-hlv_unit_input hlv_conf conf_req_i
+hlv_unit_input hlv_conf conf_req_i[0]
+hlv_unit_input hlv_conf conf_req_i[1]
+hlv_unit_input hlv_conf conf_req_i[2]
+hlv_unit_input hlv_conf conf_req_i[3]
+hlv_unit_input hlv_conf conf_req_i[4]
+hlv_unit_input hlv_conf conf_req_i[5]
+hlv_unit_input hlv_conf conf_req_i[6]
+hlv_unit_input hlv_conf conf_req_i[7]
+hlv_unit_input hlv_conf conf_req_i[8]
+hlv_unit_input hlv_conf conf_req_i[9]
+hlv_unit_input hlv_conf conf_req_i[10]
+hlv_unit_input hlv_conf conf_req_i[11]
+hlv_unit_input hlv_conf conf_req_i[12]
+hlv_unit_input hlv_conf conf_req_i[13]
+hlv_unit_input hlv_conf conf_req_i[14]
+hlv_unit_input hlv_conf conf_req_i[15]
+hlv_unit_input hlv_conf conf_req_i[16]
+hlv_unit_input hlv_conf conf_req_i[17]
+hlv_unit_input hlv_conf conf_req_i[18]
+hlv_unit_input hlv_conf conf_req_i[19]
+hlv_unit_input hlv_conf conf_req_i[20]
+hlv_unit_input hlv_conf conf_req_i[21]
+hlv_unit_input hlv_conf conf_req_i[22]
+hlv_unit_input hlv_conf conf_req_i[23]
+hlv_unit_input hlv_conf conf_req_i[24]
+hlv_unit_input hlv_conf conf_req_i[25]
+hlv_unit_input hlv_conf conf_req_i[26]
+hlv_unit_input hlv_conf conf_req_i[27]
+hlv_unit_input hlv_conf conf_req_i[28]
+hlv_unit_input hlv_conf conf_req_i[29]
+hlv_unit_input hlv_conf conf_req_i[30]
+hlv_unit_input hlv_conf conf_req_i[31]
+hlv_unit_input hlv_conf conf_req_i[32]
+hlv_unit_input hlv_conf conf_req_i[33]
+hlv_unit_input hlv_conf conf_req_i[34]
+hlv_unit_input hlv_conf conf_req_i[35]
+hlv_unit_input hlv_conf conf_req_i[36]
+hlv_unit_input hlv_conf conf_req_i[37]
+hlv_unit_input hlv_conf conf_req_i[38]
+hlv_unit_input hlv_conf conf_req_i[39]
+hlv_unit_input hlv_conf conf_req_i[40]
+hlv_unit_input hlv_conf conf_req_i[41]
+hlv_unit_input hlv_conf conf_req_i[42]
+hlv_unit_input hlv_conf conf_req_i[43]
+hlv_unit_input hlv_conf conf_req_i[44]
+hlv_unit_input hlv_conf conf_req_i[46]
+hlv_unit_input hlv_conf conf_req_i[47]
+hlv_unit_input hlv_conf conf_req_i[48]
+hlv_unit_input hlv_conf conf_req_i[49]
+hlv_unit_input hlv_conf conf_req_i[50]
+hlv_unit_input hlv_conf conf_req_i[51]
+hlv_unit_input hlv_conf conf_req_i[52]
+hlv_unit_input hlv_conf conf_req_i[53]
+hlv_unit_input hlv_conf conf_req_i[54]
+hlv_unit_input hlv_conf conf_req_i[55]
+hlv_unit_input hlv_conf conf_req_i[56]
+hlv_unit_input hlv_conf conf_req_i[57]
+hlv_unit_input hlv_conf conf_req_i[58]
+hlv_unit_input hlv_conf conf_req_i[59]
+hlv_unit_input hlv_conf conf_req_i[60]
+hlv_unit_input hlv_conf conf_req_i[61]
+hlv_unit_input hlv_conf conf_req_i[62]
+hlv_unit_input hlv_conf conf_req_i[63]
+hlv_unit_input hlv_conf conf_req_i[64]
+hlv_unit_input hlv_conf conf_req_i[65]
+hlv_unit_input hlv_conf conf_req_i[66]
+hlv_unit_input hlv_conf conf_req_i[67]
+hlv_unit_input hlv_conf conf_req_i[68]
+hlv_unit_input hlv_conf conf_req_i[69]
+hlv_unit_input hlv_conf conf_req_i[70]
+hlv_unit_input hlv_conf conf_req_i[71]
+hlv_unit_input hlv_conf conf_req_i[72]
+hlv_unit_input hlv_conf conf_req_i[73]
+hlv_unit_input hlv_conf conf_req_i[74]
+hlv_unit_input hlv_conf conf_req_i[75]
+hlv_unit_input hlv_conf conf_req_i[76]
+hlv_unit_input hlv_conf conf_req_i[77]
+hlv_unit_input hlv_conf conf_req_i[78]
+hlv_unit_input hlv_conf conf_req_i[79]
+hlv_unit_input hlv_conf conf_req_i[80]
+hlv_unit_input hlv_conf conf_req_i[81]
+hlv_unit_input hlv_conf conf_req_i[82]
+hlv_unit_input hlv_conf conf_req_i[83]
+hlv_unit_input hlv_conf conf_req_i[84]
+hlv_unit_input hlv_conf conf_req_i[85]
+hlv_unit_input hlv_conf conf_req_i[86]
+hlv_unit_input hlv_conf conf_req_i[87]
+hlv_unit_input hlv_conf conf_req_i[88]
+hlv_unit_input hlv_conf conf_req_i[89]
+hlv_unit_input hlv_conf conf_req_i[90]
+hlv_unit_input hlv_conf conf_req_i[92]
+hlv_unit_input hlv_conf conf_req_i[93]
+hlv_unit_input hlv_conf conf_req_i[94]
+hlv_unit_input hlv_conf conf_req_i[95]
+hlv_unit_input hlv_conf conf_req_i[96]
+hlv_unit_input hlv_conf conf_req_i[97]
+hlv_unit_input hlv_conf conf_req_i[98]
+hlv_unit_input hlv_conf conf_req_i[99]
+hlv_unit_input hlv_conf conf_req_i[100]
+hlv_unit_input hlv_conf conf_req_i[101]
+hlv_unit_input hlv_conf conf_req_i[102]
+hlv_unit_input hlv_conf conf_req_i[103]
+hlv_unit_input hlv_conf conf_req_i[104]
+hlv_unit_input hlv_conf conf_req_i[105]
+hlv_unit_input hlv_conf conf_req_i[106]
+hlv_unit_input hlv_conf conf_req_i[107]
+hlv_unit_input hlv_conf conf_req_i[108]
+hlv_unit_input hlv_conf conf_req_i[109]
+hlv_unit_input hlv_conf conf_req_i[110]
+hlv_unit_input hlv_conf conf_req_i[111]
+hlv_unit_input hlv_conf conf_req_i[112]
+hlv_unit_input hlv_conf conf_req_i[113]
+hlv_unit_input hlv_conf conf_req_i[114]
+hlv_unit_input hlv_conf conf_req_i[115]
+hlv_unit_input hlv_conf conf_req_i[116]
+hlv_unit_input hlv_conf conf_req_i[117]
+hlv_unit_input hlv_conf conf_req_i[118]
+hlv_unit_input hlv_conf conf_req_i[119]
+hlv_unit_input hlv_conf conf_req_i[120]
+hlv_unit_input hlv_conf conf_req_i[121]
+hlv_unit_input hlv_conf conf_req_i[122]
+hlv_unit_input hlv_conf conf_req_i[123]
+hlv_unit_input hlv_conf conf_req_i[124]
+hlv_unit_input hlv_conf conf_req_i[125]
+hlv_unit_input hlv_conf conf_req_i[126]
+hlv_unit_input hlv_conf conf_req_i[127]
+hlv_unit_input hlv_conf conf_req_i[128]
+hlv_unit_input hlv_conf conf_req_i[129]
+hlv_unit_input hlv_conf conf_req_i[130]
+hlv_unit_input hlv_conf conf_req_i[131]
+hlv_unit_input hlv_conf conf_req_i[132]
+hlv_unit_input hlv_conf conf_req_i[133]
+hlv_unit_input hlv_conf conf_req_i[134]
+hlv_unit_input hlv_conf conf_req_i[135]
+hlv_unit_input hlv_conf conf_req_i[136]
 hlv_unit_output hlv_conf conf_slot_o
 hlv_unit_input hlv_conf counter_rd_data_i
-hlv_unit_output hlv_conf counter_rd_en_o
-hlv_unit_output hlv_conf counter_rd_row_o
-hlv_unit_input hlv_conf counter_write_i
-hlv_unit_input hlv_ctx commit_event_i[0]
-hlv_unit_input hlv_ctx commit_event_i[1]
-hlv_unit_input hlv_ctx commit_event_i[2]
-hlv_unit_input hlv_ctx commit_event_i[3]
-hlv_unit_input hlv_ctx commit_event_i[5]
-hlv_unit_input hlv_ctx commit_event_i[6]
-hlv_unit_input hlv_ctx commit_event_i[7]
-hlv_unit_input hlv_ctx commit_event_i[8]
-hlv_unit_input hlv_ctx commit_event_i[9]
-hlv_unit_input hlv_ctx commit_event_i[11]
 hlv_unit_output hlv_ctx init_busy_o
-hlv_unit_output hlv_ctx init_counter_o
-hlv_unit_output hlv_ctx init_meta_o
-hlv_unit_output hlv_ctx init_row_o
 hlv_unit_input hlv_ctx lookup_event_i
 hlv_unit_output hlv_ctx mode_o
 hlv_unit_input hlv_ctx occupancy_i
@@ -19390,112 +19508,2636 @@ hlv_unit_output hlv_ctx partition_clear_o
 hlv_unit_output hlv_ctx pready_o
 hlv_unit_output hlv_ctx ready_o
 hlv_unit_output hlv_ctx suppress_o
-hlv_unit_input hlv_ctx train_event_i
+hlv_unit_input hlv_ctx train_event_i[0]
+hlv_unit_input hlv_ctx train_event_i[1]
+hlv_unit_input hlv_ctx train_event_i[2]
+hlv_unit_input hlv_ctx train_event_i[3]
+hlv_unit_input hlv_ctx train_event_i[4]
+hlv_unit_input hlv_ctx train_event_i[5]
+hlv_unit_input hlv_ctx train_event_i[8]
+hlv_unit_input hlv_ctx train_event_i[9]
+hlv_unit_input hlv_ctx train_event_i[10]
+hlv_unit_input hlv_ctx train_event_i[11]
+hlv_unit_input hlv_ctx train_event_i[12]
+hlv_unit_input hlv_ctx train_event_i[13]
 hlv_unit_input hlv_ctx walk_busy_i
-hlv_unit_input hlv_ctx walk_issue_i
 hlv_unit_output hlv_ctx walk_req_o
-hlv_unit_input hlv_ctx wb_error_event_i[1]
-hlv_unit_input hlv_ctx wb_error_event_i[3]
-hlv_unit_input hlv_ctx wb_error_event_i[5]
 hlv_unit_input hlv_lookup conf_predict_i
-hlv_unit_output hlv_lookup conf_req_o
+hlv_unit_output hlv_lookup conf_req_o[0]
+hlv_unit_output hlv_lookup conf_req_o[1]
+hlv_unit_output hlv_lookup conf_req_o[2]
+hlv_unit_output hlv_lookup conf_req_o[3]
+hlv_unit_output hlv_lookup conf_req_o[4]
+hlv_unit_output hlv_lookup conf_req_o[5]
+hlv_unit_output hlv_lookup conf_req_o[6]
+hlv_unit_output hlv_lookup conf_req_o[7]
+hlv_unit_output hlv_lookup conf_req_o[8]
+hlv_unit_output hlv_lookup conf_req_o[9]
+hlv_unit_output hlv_lookup conf_req_o[10]
+hlv_unit_output hlv_lookup conf_req_o[11]
+hlv_unit_output hlv_lookup conf_req_o[12]
+hlv_unit_output hlv_lookup conf_req_o[13]
+hlv_unit_output hlv_lookup conf_req_o[14]
+hlv_unit_output hlv_lookup conf_req_o[15]
+hlv_unit_output hlv_lookup conf_req_o[16]
+hlv_unit_output hlv_lookup conf_req_o[17]
+hlv_unit_output hlv_lookup conf_req_o[18]
+hlv_unit_output hlv_lookup conf_req_o[19]
+hlv_unit_output hlv_lookup conf_req_o[20]
+hlv_unit_output hlv_lookup conf_req_o[21]
+hlv_unit_output hlv_lookup conf_req_o[22]
+hlv_unit_output hlv_lookup conf_req_o[23]
+hlv_unit_output hlv_lookup conf_req_o[24]
+hlv_unit_output hlv_lookup conf_req_o[25]
+hlv_unit_output hlv_lookup conf_req_o[26]
+hlv_unit_output hlv_lookup conf_req_o[27]
+hlv_unit_output hlv_lookup conf_req_o[28]
+hlv_unit_output hlv_lookup conf_req_o[29]
+hlv_unit_output hlv_lookup conf_req_o[30]
+hlv_unit_output hlv_lookup conf_req_o[31]
+hlv_unit_output hlv_lookup conf_req_o[32]
+hlv_unit_output hlv_lookup conf_req_o[33]
+hlv_unit_output hlv_lookup conf_req_o[34]
+hlv_unit_output hlv_lookup conf_req_o[35]
+hlv_unit_output hlv_lookup conf_req_o[36]
+hlv_unit_output hlv_lookup conf_req_o[37]
+hlv_unit_output hlv_lookup conf_req_o[38]
+hlv_unit_output hlv_lookup conf_req_o[39]
+hlv_unit_output hlv_lookup conf_req_o[40]
+hlv_unit_output hlv_lookup conf_req_o[41]
+hlv_unit_output hlv_lookup conf_req_o[42]
+hlv_unit_output hlv_lookup conf_req_o[43]
+hlv_unit_output hlv_lookup conf_req_o[44]
+hlv_unit_output hlv_lookup conf_req_o[46]
+hlv_unit_output hlv_lookup conf_req_o[47]
+hlv_unit_output hlv_lookup conf_req_o[48]
+hlv_unit_output hlv_lookup conf_req_o[49]
+hlv_unit_output hlv_lookup conf_req_o[50]
+hlv_unit_output hlv_lookup conf_req_o[51]
+hlv_unit_output hlv_lookup conf_req_o[52]
+hlv_unit_output hlv_lookup conf_req_o[53]
+hlv_unit_output hlv_lookup conf_req_o[54]
+hlv_unit_output hlv_lookup conf_req_o[55]
+hlv_unit_output hlv_lookup conf_req_o[56]
+hlv_unit_output hlv_lookup conf_req_o[57]
+hlv_unit_output hlv_lookup conf_req_o[58]
+hlv_unit_output hlv_lookup conf_req_o[59]
+hlv_unit_output hlv_lookup conf_req_o[60]
+hlv_unit_output hlv_lookup conf_req_o[61]
+hlv_unit_output hlv_lookup conf_req_o[62]
+hlv_unit_output hlv_lookup conf_req_o[63]
+hlv_unit_output hlv_lookup conf_req_o[64]
+hlv_unit_output hlv_lookup conf_req_o[65]
+hlv_unit_output hlv_lookup conf_req_o[66]
+hlv_unit_output hlv_lookup conf_req_o[67]
+hlv_unit_output hlv_lookup conf_req_o[68]
+hlv_unit_output hlv_lookup conf_req_o[69]
+hlv_unit_output hlv_lookup conf_req_o[70]
+hlv_unit_output hlv_lookup conf_req_o[71]
+hlv_unit_output hlv_lookup conf_req_o[72]
+hlv_unit_output hlv_lookup conf_req_o[73]
+hlv_unit_output hlv_lookup conf_req_o[74]
+hlv_unit_output hlv_lookup conf_req_o[75]
+hlv_unit_output hlv_lookup conf_req_o[76]
+hlv_unit_output hlv_lookup conf_req_o[77]
+hlv_unit_output hlv_lookup conf_req_o[78]
+hlv_unit_output hlv_lookup conf_req_o[79]
+hlv_unit_output hlv_lookup conf_req_o[80]
+hlv_unit_output hlv_lookup conf_req_o[81]
+hlv_unit_output hlv_lookup conf_req_o[82]
+hlv_unit_output hlv_lookup conf_req_o[83]
+hlv_unit_output hlv_lookup conf_req_o[84]
+hlv_unit_output hlv_lookup conf_req_o[85]
+hlv_unit_output hlv_lookup conf_req_o[86]
+hlv_unit_output hlv_lookup conf_req_o[87]
+hlv_unit_output hlv_lookup conf_req_o[88]
+hlv_unit_output hlv_lookup conf_req_o[89]
+hlv_unit_output hlv_lookup conf_req_o[90]
+hlv_unit_output hlv_lookup conf_req_o[92]
+hlv_unit_output hlv_lookup conf_req_o[93]
+hlv_unit_output hlv_lookup conf_req_o[94]
+hlv_unit_output hlv_lookup conf_req_o[95]
+hlv_unit_output hlv_lookup conf_req_o[96]
+hlv_unit_output hlv_lookup conf_req_o[97]
+hlv_unit_output hlv_lookup conf_req_o[98]
+hlv_unit_output hlv_lookup conf_req_o[99]
+hlv_unit_output hlv_lookup conf_req_o[100]
+hlv_unit_output hlv_lookup conf_req_o[101]
+hlv_unit_output hlv_lookup conf_req_o[102]
+hlv_unit_output hlv_lookup conf_req_o[103]
+hlv_unit_output hlv_lookup conf_req_o[104]
+hlv_unit_output hlv_lookup conf_req_o[105]
+hlv_unit_output hlv_lookup conf_req_o[106]
+hlv_unit_output hlv_lookup conf_req_o[107]
+hlv_unit_output hlv_lookup conf_req_o[108]
+hlv_unit_output hlv_lookup conf_req_o[109]
+hlv_unit_output hlv_lookup conf_req_o[110]
+hlv_unit_output hlv_lookup conf_req_o[111]
+hlv_unit_output hlv_lookup conf_req_o[112]
+hlv_unit_output hlv_lookup conf_req_o[113]
+hlv_unit_output hlv_lookup conf_req_o[114]
+hlv_unit_output hlv_lookup conf_req_o[115]
+hlv_unit_output hlv_lookup conf_req_o[116]
+hlv_unit_output hlv_lookup conf_req_o[117]
+hlv_unit_output hlv_lookup conf_req_o[118]
+hlv_unit_output hlv_lookup conf_req_o[119]
+hlv_unit_output hlv_lookup conf_req_o[120]
+hlv_unit_output hlv_lookup conf_req_o[121]
+hlv_unit_output hlv_lookup conf_req_o[122]
+hlv_unit_output hlv_lookup conf_req_o[123]
+hlv_unit_output hlv_lookup conf_req_o[124]
+hlv_unit_output hlv_lookup conf_req_o[125]
+hlv_unit_output hlv_lookup conf_req_o[126]
+hlv_unit_output hlv_lookup conf_req_o[127]
+hlv_unit_output hlv_lookup conf_req_o[128]
+hlv_unit_output hlv_lookup conf_req_o[129]
+hlv_unit_output hlv_lookup conf_req_o[130]
+hlv_unit_output hlv_lookup conf_req_o[131]
+hlv_unit_output hlv_lookup conf_req_o[132]
+hlv_unit_output hlv_lookup conf_req_o[133]
+hlv_unit_output hlv_lookup conf_req_o[134]
+hlv_unit_output hlv_lookup conf_req_o[135]
+hlv_unit_output hlv_lookup conf_req_o[136]
 hlv_unit_input hlv_lookup conf_slot_i
 hlv_unit_input hlv_lookup flags_i
 hlv_unit_output hlv_lookup flags_set_o
 hlv_unit_input hlv_lookup init_busy_i
-hlv_unit_output hlv_lookup lane_grant_o
 hlv_unit_input hlv_lookup lane_req_i
-hlv_unit_output hlv_lookup lane_ride_o
+hlv_unit_output hlv_lookup lane_ride_o[2]
 hlv_unit_input hlv_lookup lane_value_read_i
 hlv_unit_input hlv_lookup line_meta_en_i
 hlv_unit_input hlv_lookup line_value_en_i
-hlv_unit_input hlv_lookup line_write_i
+hlv_unit_input hlv_lookup line_write_i[256]
+hlv_unit_input hlv_lookup line_write_i[257]
+hlv_unit_input hlv_lookup line_write_i[258]
+hlv_unit_input hlv_lookup line_write_i[259]
+hlv_unit_input hlv_lookup line_write_i[260]
+hlv_unit_input hlv_lookup line_write_i[261]
+hlv_unit_input hlv_lookup line_write_i[262]
+hlv_unit_input hlv_lookup line_write_i[263]
+hlv_unit_input hlv_lookup line_write_i[264]
+hlv_unit_input hlv_lookup line_write_i[265]
+hlv_unit_input hlv_lookup line_write_i[266]
+hlv_unit_input hlv_lookup line_write_i[267]
+hlv_unit_input hlv_lookup line_write_i[268]
+hlv_unit_input hlv_lookup line_write_i[269]
+hlv_unit_input hlv_lookup line_write_i[270]
+hlv_unit_input hlv_lookup line_write_i[271]
+hlv_unit_input hlv_lookup line_write_i[272]
+hlv_unit_input hlv_lookup line_write_i[273]
+hlv_unit_input hlv_lookup line_write_i[274]
+hlv_unit_input hlv_lookup line_write_i[275]
+hlv_unit_input hlv_lookup line_write_i[276]
+hlv_unit_input hlv_lookup line_write_i[277]
+hlv_unit_input hlv_lookup line_write_i[278]
+hlv_unit_input hlv_lookup line_write_i[279]
+hlv_unit_input hlv_lookup line_write_i[280]
+hlv_unit_input hlv_lookup line_write_i[281]
+hlv_unit_input hlv_lookup line_write_i[282]
+hlv_unit_input hlv_lookup line_write_i[283]
+hlv_unit_input hlv_lookup line_write_i[284]
+hlv_unit_input hlv_lookup line_write_i[285]
+hlv_unit_input hlv_lookup line_write_i[286]
+hlv_unit_input hlv_lookup line_write_i[287]
+hlv_unit_input hlv_lookup line_write_i[288]
+hlv_unit_input hlv_lookup line_write_i[289]
+hlv_unit_input hlv_lookup line_write_i[290]
+hlv_unit_input hlv_lookup line_write_i[291]
+hlv_unit_input hlv_lookup line_write_i[292]
+hlv_unit_input hlv_lookup line_write_i[293]
+hlv_unit_input hlv_lookup line_write_i[294]
+hlv_unit_input hlv_lookup line_write_i[295]
+hlv_unit_input hlv_lookup line_write_i[296]
+hlv_unit_input hlv_lookup line_write_i[297]
+hlv_unit_input hlv_lookup line_write_i[298]
+hlv_unit_input hlv_lookup line_write_i[299]
+hlv_unit_input hlv_lookup line_write_i[300]
+hlv_unit_input hlv_lookup line_write_i[301]
+hlv_unit_input hlv_lookup line_write_i[302]
+hlv_unit_input hlv_lookup line_write_i[303]
+hlv_unit_input hlv_lookup line_write_i[304]
+hlv_unit_input hlv_lookup line_write_i[305]
+hlv_unit_input hlv_lookup line_write_i[306]
+hlv_unit_input hlv_lookup line_write_i[307]
+hlv_unit_input hlv_lookup line_write_i[308]
+hlv_unit_input hlv_lookup line_write_i[309]
+hlv_unit_input hlv_lookup line_write_i[310]
+hlv_unit_input hlv_lookup line_write_i[311]
+hlv_unit_input hlv_lookup line_write_i[312]
+hlv_unit_input hlv_lookup line_write_i[313]
+hlv_unit_input hlv_lookup line_write_i[314]
+hlv_unit_input hlv_lookup line_write_i[315]
+hlv_unit_input hlv_lookup line_write_i[316]
+hlv_unit_input hlv_lookup line_write_i[317]
+hlv_unit_input hlv_lookup line_write_i[318]
+hlv_unit_input hlv_lookup line_write_i[319]
+hlv_unit_input hlv_lookup line_write_i[320]
+hlv_unit_input hlv_lookup line_write_i[321]
+hlv_unit_input hlv_lookup line_write_i[322]
+hlv_unit_input hlv_lookup line_write_i[323]
+hlv_unit_input hlv_lookup line_write_i[580]
+hlv_unit_input hlv_lookup line_write_i[581]
+hlv_unit_input hlv_lookup line_write_i[582]
+hlv_unit_input hlv_lookup line_write_i[583]
+hlv_unit_input hlv_lookup line_write_i[584]
+hlv_unit_input hlv_lookup line_write_i[585]
+hlv_unit_input hlv_lookup line_write_i[586]
+hlv_unit_input hlv_lookup line_write_i[587]
+hlv_unit_input hlv_lookup line_write_i[588]
+hlv_unit_input hlv_lookup line_write_i[589]
+hlv_unit_input hlv_lookup line_write_i[590]
+hlv_unit_input hlv_lookup line_write_i[591]
+hlv_unit_input hlv_lookup line_write_i[592]
+hlv_unit_input hlv_lookup line_write_i[593]
+hlv_unit_input hlv_lookup line_write_i[594]
+hlv_unit_input hlv_lookup line_write_i[595]
+hlv_unit_input hlv_lookup line_write_i[596]
+hlv_unit_input hlv_lookup line_write_i[597]
+hlv_unit_input hlv_lookup line_write_i[598]
+hlv_unit_input hlv_lookup line_write_i[599]
+hlv_unit_input hlv_lookup line_write_i[600]
+hlv_unit_input hlv_lookup line_write_i[601]
+hlv_unit_input hlv_lookup line_write_i[602]
+hlv_unit_input hlv_lookup line_write_i[603]
+hlv_unit_input hlv_lookup line_write_i[604]
+hlv_unit_input hlv_lookup line_write_i[605]
+hlv_unit_input hlv_lookup line_write_i[606]
+hlv_unit_input hlv_lookup line_write_i[607]
+hlv_unit_input hlv_lookup line_write_i[608]
+hlv_unit_input hlv_lookup line_write_i[609]
+hlv_unit_input hlv_lookup line_write_i[610]
+hlv_unit_input hlv_lookup line_write_i[611]
+hlv_unit_input hlv_lookup line_write_i[612]
+hlv_unit_input hlv_lookup line_write_i[613]
+hlv_unit_input hlv_lookup line_write_i[614]
+hlv_unit_input hlv_lookup line_write_i[615]
+hlv_unit_input hlv_lookup line_write_i[616]
+hlv_unit_input hlv_lookup line_write_i[617]
+hlv_unit_input hlv_lookup line_write_i[618]
+hlv_unit_input hlv_lookup line_write_i[619]
+hlv_unit_input hlv_lookup line_write_i[620]
+hlv_unit_input hlv_lookup line_write_i[621]
+hlv_unit_input hlv_lookup line_write_i[622]
+hlv_unit_input hlv_lookup line_write_i[623]
+hlv_unit_input hlv_lookup line_write_i[624]
+hlv_unit_input hlv_lookup line_write_i[625]
+hlv_unit_input hlv_lookup line_write_i[626]
+hlv_unit_input hlv_lookup line_write_i[627]
+hlv_unit_input hlv_lookup line_write_i[628]
+hlv_unit_input hlv_lookup line_write_i[629]
+hlv_unit_input hlv_lookup line_write_i[630]
+hlv_unit_input hlv_lookup line_write_i[631]
+hlv_unit_input hlv_lookup line_write_i[632]
+hlv_unit_input hlv_lookup line_write_i[633]
+hlv_unit_input hlv_lookup line_write_i[634]
+hlv_unit_input hlv_lookup line_write_i[635]
+hlv_unit_input hlv_lookup line_write_i[636]
+hlv_unit_input hlv_lookup line_write_i[637]
+hlv_unit_input hlv_lookup line_write_i[638]
+hlv_unit_input hlv_lookup line_write_i[639]
+hlv_unit_input hlv_lookup line_write_i[640]
+hlv_unit_input hlv_lookup line_write_i[641]
+hlv_unit_input hlv_lookup line_write_i[642]
+hlv_unit_input hlv_lookup line_write_i[643]
+hlv_unit_input hlv_lookup line_write_i[644]
+hlv_unit_input hlv_lookup line_write_i[645]
+hlv_unit_input hlv_lookup line_write_i[646]
+hlv_unit_input hlv_lookup line_write_i[647]
 hlv_unit_output hlv_lookup lookup_event_o
 hlv_unit_output hlv_lookup lookup_rsp_o
 hlv_unit_input hlv_lookup meta_rd_data_i
-hlv_unit_output hlv_lookup meta_rd_en_o
-hlv_unit_output hlv_lookup meta_rd_row_o
 hlv_unit_input hlv_lookup mode_i
 hlv_unit_input hlv_lookup suppress_i
 hlv_unit_input hlv_lookup value_rd_data_i
-hlv_unit_output hlv_lookup value_rd_en_o
-hlv_unit_output hlv_lookup value_rd_row_o
-hlv_unit_output hlv_lookup vpq_alloc_o[10]
-hlv_unit_output hlv_lookup vpq_alloc_o[11]
-hlv_unit_output hlv_lookup vpq_alloc_o[12]
-hlv_unit_output hlv_lookup vpq_alloc_o[13]
 hlv_unit_output hlv_lookup vpq_alloc_o[14]
 hlv_unit_output hlv_lookup vpq_alloc_o[15]
 hlv_unit_output hlv_lookup vpq_alloc_o[16]
 hlv_unit_output hlv_lookup vpq_alloc_o[17]
-hlv_unit_output hlv_lookup vpq_alloc_o[18]
-hlv_unit_output hlv_lookup vpq_alloc_o[19]
-hlv_unit_output hlv_lookup vpq_alloc_o[20]
-hlv_unit_output hlv_lookup vpq_alloc_o[21]
-hlv_unit_output hlv_lookup vpq_alloc_o[22]
-hlv_unit_output hlv_lookup vpq_alloc_o[23]
-hlv_unit_output hlv_lookup vpq_alloc_o[34]
-hlv_unit_output hlv_lookup vpq_alloc_o[45]
-hlv_unit_output hlv_lookup vpq_alloc_o[46]
-hlv_unit_output hlv_lookup vpq_alloc_o[47]
-hlv_unit_output hlv_lookup vpq_alloc_o[48]
 hlv_unit_output hlv_lookup vpq_alloc_o[49]
 hlv_unit_output hlv_lookup vpq_alloc_o[50]
 hlv_unit_output hlv_lookup vpq_alloc_o[51]
 hlv_unit_output hlv_lookup vpq_alloc_o[52]
-hlv_unit_output hlv_lookup vpq_alloc_o[53]
-hlv_unit_output hlv_lookup vpq_alloc_o[54]
-hlv_unit_output hlv_lookup vpq_alloc_o[55]
-hlv_unit_output hlv_lookup vpq_alloc_o[56]
-hlv_unit_output hlv_lookup vpq_alloc_o[57]
-hlv_unit_output hlv_lookup vpq_alloc_o[58]
-hlv_unit_output hlv_lookup vpq_alloc_o[69]
-hlv_unit_output hlv_lookup vpq_alloc_o[80]
-hlv_unit_output hlv_lookup vpq_alloc_o[81]
-hlv_unit_output hlv_lookup vpq_alloc_o[82]
-hlv_unit_output hlv_lookup vpq_alloc_o[83]
 hlv_unit_output hlv_lookup vpq_alloc_o[84]
 hlv_unit_output hlv_lookup vpq_alloc_o[85]
 hlv_unit_output hlv_lookup vpq_alloc_o[86]
 hlv_unit_output hlv_lookup vpq_alloc_o[87]
-hlv_unit_output hlv_lookup vpq_alloc_o[88]
-hlv_unit_output hlv_lookup vpq_alloc_o[89]
-hlv_unit_output hlv_lookup vpq_alloc_o[90]
-hlv_unit_output hlv_lookup vpq_alloc_o[91]
-hlv_unit_output hlv_lookup vpq_alloc_o[92]
-hlv_unit_output hlv_lookup vpq_alloc_o[93]
-hlv_unit_output hlv_lookup vpq_alloc_o[104]
-hlv_unit_input hlv_lookup vpq_grant_i
-hlv_unit_input hlv_lookup vpq_idx_i
-hlv_unit_output hlv_lookup vpq_result_o
+hlv_unit_input hlv_lookup vpq_idx_i[3]
+hlv_unit_input hlv_lookup vpq_idx_i[4]
+hlv_unit_input hlv_lookup vpq_idx_i[5]
+hlv_unit_input hlv_lookup vpq_idx_i[9]
+hlv_unit_input hlv_lookup vpq_idx_i[10]
+hlv_unit_input hlv_lookup vpq_idx_i[11]
+hlv_unit_input hlv_lookup vpq_idx_i[15]
+hlv_unit_input hlv_lookup vpq_idx_i[16]
+hlv_unit_input hlv_lookup vpq_idx_i[17]
+hlv_unit_output hlv_lookup vpq_result_o[0]
+hlv_unit_output hlv_lookup vpq_result_o[1]
+hlv_unit_output hlv_lookup vpq_result_o[2]
+hlv_unit_output hlv_lookup vpq_result_o[3]
+hlv_unit_output hlv_lookup vpq_result_o[4]
+hlv_unit_output hlv_lookup vpq_result_o[5]
+hlv_unit_output hlv_lookup vpq_result_o[6]
+hlv_unit_output hlv_lookup vpq_result_o[7]
+hlv_unit_output hlv_lookup vpq_result_o[8]
+hlv_unit_output hlv_lookup vpq_result_o[9]
+hlv_unit_output hlv_lookup vpq_result_o[10]
+hlv_unit_output hlv_lookup vpq_result_o[11]
+hlv_unit_output hlv_lookup vpq_result_o[12]
+hlv_unit_output hlv_lookup vpq_result_o[13]
+hlv_unit_output hlv_lookup vpq_result_o[14]
+hlv_unit_output hlv_lookup vpq_result_o[15]
+hlv_unit_output hlv_lookup vpq_result_o[16]
+hlv_unit_output hlv_lookup vpq_result_o[17]
+hlv_unit_output hlv_lookup vpq_result_o[18]
+hlv_unit_output hlv_lookup vpq_result_o[19]
+hlv_unit_output hlv_lookup vpq_result_o[20]
+hlv_unit_output hlv_lookup vpq_result_o[21]
+hlv_unit_output hlv_lookup vpq_result_o[22]
+hlv_unit_output hlv_lookup vpq_result_o[23]
+hlv_unit_output hlv_lookup vpq_result_o[24]
+hlv_unit_output hlv_lookup vpq_result_o[25]
+hlv_unit_output hlv_lookup vpq_result_o[26]
+hlv_unit_output hlv_lookup vpq_result_o[27]
+hlv_unit_output hlv_lookup vpq_result_o[28]
+hlv_unit_output hlv_lookup vpq_result_o[29]
+hlv_unit_output hlv_lookup vpq_result_o[30]
+hlv_unit_output hlv_lookup vpq_result_o[31]
+hlv_unit_output hlv_lookup vpq_result_o[32]
+hlv_unit_output hlv_lookup vpq_result_o[33]
+hlv_unit_output hlv_lookup vpq_result_o[34]
+hlv_unit_output hlv_lookup vpq_result_o[35]
+hlv_unit_output hlv_lookup vpq_result_o[36]
+hlv_unit_output hlv_lookup vpq_result_o[37]
+hlv_unit_output hlv_lookup vpq_result_o[38]
+hlv_unit_output hlv_lookup vpq_result_o[39]
+hlv_unit_output hlv_lookup vpq_result_o[40]
+hlv_unit_output hlv_lookup vpq_result_o[41]
+hlv_unit_output hlv_lookup vpq_result_o[42]
+hlv_unit_output hlv_lookup vpq_result_o[43]
+hlv_unit_output hlv_lookup vpq_result_o[44]
+hlv_unit_output hlv_lookup vpq_result_o[45]
+hlv_unit_output hlv_lookup vpq_result_o[46]
+hlv_unit_output hlv_lookup vpq_result_o[47]
+hlv_unit_output hlv_lookup vpq_result_o[48]
+hlv_unit_output hlv_lookup vpq_result_o[49]
+hlv_unit_output hlv_lookup vpq_result_o[50]
+hlv_unit_output hlv_lookup vpq_result_o[51]
+hlv_unit_output hlv_lookup vpq_result_o[52]
+hlv_unit_output hlv_lookup vpq_result_o[53]
+hlv_unit_output hlv_lookup vpq_result_o[54]
+hlv_unit_output hlv_lookup vpq_result_o[55]
+hlv_unit_output hlv_lookup vpq_result_o[56]
+hlv_unit_output hlv_lookup vpq_result_o[57]
+hlv_unit_output hlv_lookup vpq_result_o[58]
+hlv_unit_output hlv_lookup vpq_result_o[59]
+hlv_unit_output hlv_lookup vpq_result_o[60]
+hlv_unit_output hlv_lookup vpq_result_o[61]
+hlv_unit_output hlv_lookup vpq_result_o[62]
+hlv_unit_output hlv_lookup vpq_result_o[63]
+hlv_unit_output hlv_lookup vpq_result_o[64]
+hlv_unit_output hlv_lookup vpq_result_o[65]
+hlv_unit_output hlv_lookup vpq_result_o[66]
+hlv_unit_output hlv_lookup vpq_result_o[67]
+hlv_unit_output hlv_lookup vpq_result_o[68]
+hlv_unit_output hlv_lookup vpq_result_o[69]
+hlv_unit_output hlv_lookup vpq_result_o[70]
+hlv_unit_output hlv_lookup vpq_result_o[71]
+hlv_unit_output hlv_lookup vpq_result_o[72]
+hlv_unit_output hlv_lookup vpq_result_o[73]
+hlv_unit_output hlv_lookup vpq_result_o[74]
+hlv_unit_output hlv_lookup vpq_result_o[75]
+hlv_unit_output hlv_lookup vpq_result_o[76]
+hlv_unit_output hlv_lookup vpq_result_o[77]
+hlv_unit_output hlv_lookup vpq_result_o[79]
+hlv_unit_output hlv_lookup vpq_result_o[80]
+hlv_unit_output hlv_lookup vpq_result_o[81]
+hlv_unit_output hlv_lookup vpq_result_o[82]
+hlv_unit_output hlv_lookup vpq_result_o[83]
+hlv_unit_output hlv_lookup vpq_result_o[84]
+hlv_unit_output hlv_lookup vpq_result_o[85]
+hlv_unit_output hlv_lookup vpq_result_o[86]
+hlv_unit_output hlv_lookup vpq_result_o[87]
+hlv_unit_output hlv_lookup vpq_result_o[88]
+hlv_unit_output hlv_lookup vpq_result_o[89]
+hlv_unit_output hlv_lookup vpq_result_o[90]
+hlv_unit_output hlv_lookup vpq_result_o[91]
+hlv_unit_output hlv_lookup vpq_result_o[92]
+hlv_unit_output hlv_lookup vpq_result_o[93]
+hlv_unit_output hlv_lookup vpq_result_o[94]
+hlv_unit_output hlv_lookup vpq_result_o[95]
+hlv_unit_output hlv_lookup vpq_result_o[96]
+hlv_unit_output hlv_lookup vpq_result_o[97]
+hlv_unit_output hlv_lookup vpq_result_o[98]
+hlv_unit_output hlv_lookup vpq_result_o[99]
+hlv_unit_output hlv_lookup vpq_result_o[100]
+hlv_unit_output hlv_lookup vpq_result_o[101]
+hlv_unit_output hlv_lookup vpq_result_o[102]
+hlv_unit_output hlv_lookup vpq_result_o[103]
+hlv_unit_output hlv_lookup vpq_result_o[104]
+hlv_unit_output hlv_lookup vpq_result_o[105]
+hlv_unit_output hlv_lookup vpq_result_o[106]
+hlv_unit_output hlv_lookup vpq_result_o[107]
+hlv_unit_output hlv_lookup vpq_result_o[108]
+hlv_unit_output hlv_lookup vpq_result_o[109]
+hlv_unit_output hlv_lookup vpq_result_o[110]
+hlv_unit_output hlv_lookup vpq_result_o[111]
+hlv_unit_output hlv_lookup vpq_result_o[112]
+hlv_unit_output hlv_lookup vpq_result_o[113]
+hlv_unit_output hlv_lookup vpq_result_o[114]
+hlv_unit_output hlv_lookup vpq_result_o[115]
+hlv_unit_output hlv_lookup vpq_result_o[116]
+hlv_unit_output hlv_lookup vpq_result_o[117]
+hlv_unit_output hlv_lookup vpq_result_o[118]
+hlv_unit_output hlv_lookup vpq_result_o[119]
+hlv_unit_output hlv_lookup vpq_result_o[120]
+hlv_unit_output hlv_lookup vpq_result_o[121]
+hlv_unit_output hlv_lookup vpq_result_o[122]
+hlv_unit_output hlv_lookup vpq_result_o[123]
+hlv_unit_output hlv_lookup vpq_result_o[124]
+hlv_unit_output hlv_lookup vpq_result_o[125]
+hlv_unit_output hlv_lookup vpq_result_o[126]
+hlv_unit_output hlv_lookup vpq_result_o[127]
+hlv_unit_output hlv_lookup vpq_result_o[128]
+hlv_unit_output hlv_lookup vpq_result_o[129]
+hlv_unit_output hlv_lookup vpq_result_o[130]
+hlv_unit_output hlv_lookup vpq_result_o[131]
+hlv_unit_output hlv_lookup vpq_result_o[132]
+hlv_unit_output hlv_lookup vpq_result_o[133]
+hlv_unit_output hlv_lookup vpq_result_o[134]
+hlv_unit_output hlv_lookup vpq_result_o[135]
+hlv_unit_output hlv_lookup vpq_result_o[136]
+hlv_unit_output hlv_lookup vpq_result_o[137]
+hlv_unit_output hlv_lookup vpq_result_o[138]
+hlv_unit_output hlv_lookup vpq_result_o[139]
+hlv_unit_output hlv_lookup vpq_result_o[140]
+hlv_unit_output hlv_lookup vpq_result_o[141]
+hlv_unit_output hlv_lookup vpq_result_o[142]
+hlv_unit_output hlv_lookup vpq_result_o[143]
+hlv_unit_output hlv_lookup vpq_result_o[144]
+hlv_unit_output hlv_lookup vpq_result_o[145]
+hlv_unit_output hlv_lookup vpq_result_o[146]
+hlv_unit_output hlv_lookup vpq_result_o[147]
+hlv_unit_output hlv_lookup vpq_result_o[148]
+hlv_unit_output hlv_lookup vpq_result_o[149]
+hlv_unit_output hlv_lookup vpq_result_o[150]
+hlv_unit_output hlv_lookup vpq_result_o[151]
+hlv_unit_output hlv_lookup vpq_result_o[152]
+hlv_unit_output hlv_lookup vpq_result_o[153]
+hlv_unit_output hlv_lookup vpq_result_o[154]
+hlv_unit_output hlv_lookup vpq_result_o[155]
+hlv_unit_output hlv_lookup vpq_result_o[156]
+hlv_unit_output hlv_lookup vpq_result_o[158]
+hlv_unit_output hlv_lookup vpq_result_o[159]
+hlv_unit_output hlv_lookup vpq_result_o[160]
+hlv_unit_output hlv_lookup vpq_result_o[161]
+hlv_unit_output hlv_lookup vpq_result_o[162]
+hlv_unit_output hlv_lookup vpq_result_o[163]
+hlv_unit_output hlv_lookup vpq_result_o[164]
+hlv_unit_output hlv_lookup vpq_result_o[165]
+hlv_unit_output hlv_lookup vpq_result_o[166]
+hlv_unit_output hlv_lookup vpq_result_o[167]
+hlv_unit_output hlv_lookup vpq_result_o[168]
+hlv_unit_output hlv_lookup vpq_result_o[169]
+hlv_unit_output hlv_lookup vpq_result_o[170]
+hlv_unit_output hlv_lookup vpq_result_o[171]
+hlv_unit_output hlv_lookup vpq_result_o[172]
+hlv_unit_output hlv_lookup vpq_result_o[173]
+hlv_unit_output hlv_lookup vpq_result_o[174]
+hlv_unit_output hlv_lookup vpq_result_o[175]
+hlv_unit_output hlv_lookup vpq_result_o[176]
+hlv_unit_output hlv_lookup vpq_result_o[177]
+hlv_unit_output hlv_lookup vpq_result_o[178]
+hlv_unit_output hlv_lookup vpq_result_o[179]
+hlv_unit_output hlv_lookup vpq_result_o[180]
+hlv_unit_output hlv_lookup vpq_result_o[181]
+hlv_unit_output hlv_lookup vpq_result_o[182]
+hlv_unit_output hlv_lookup vpq_result_o[183]
+hlv_unit_output hlv_lookup vpq_result_o[184]
+hlv_unit_output hlv_lookup vpq_result_o[185]
+hlv_unit_output hlv_lookup vpq_result_o[186]
+hlv_unit_output hlv_lookup vpq_result_o[187]
+hlv_unit_output hlv_lookup vpq_result_o[188]
+hlv_unit_output hlv_lookup vpq_result_o[189]
+hlv_unit_output hlv_lookup vpq_result_o[190]
+hlv_unit_output hlv_lookup vpq_result_o[191]
+hlv_unit_output hlv_lookup vpq_result_o[192]
+hlv_unit_output hlv_lookup vpq_result_o[193]
+hlv_unit_output hlv_lookup vpq_result_o[194]
+hlv_unit_output hlv_lookup vpq_result_o[195]
+hlv_unit_output hlv_lookup vpq_result_o[196]
+hlv_unit_output hlv_lookup vpq_result_o[197]
+hlv_unit_output hlv_lookup vpq_result_o[198]
+hlv_unit_output hlv_lookup vpq_result_o[199]
+hlv_unit_output hlv_lookup vpq_result_o[200]
+hlv_unit_output hlv_lookup vpq_result_o[201]
+hlv_unit_output hlv_lookup vpq_result_o[202]
+hlv_unit_output hlv_lookup vpq_result_o[203]
+hlv_unit_output hlv_lookup vpq_result_o[204]
+hlv_unit_output hlv_lookup vpq_result_o[205]
+hlv_unit_output hlv_lookup vpq_result_o[206]
+hlv_unit_output hlv_lookup vpq_result_o[207]
+hlv_unit_output hlv_lookup vpq_result_o[208]
+hlv_unit_output hlv_lookup vpq_result_o[209]
+hlv_unit_output hlv_lookup vpq_result_o[210]
+hlv_unit_output hlv_lookup vpq_result_o[211]
+hlv_unit_output hlv_lookup vpq_result_o[212]
+hlv_unit_output hlv_lookup vpq_result_o[213]
+hlv_unit_output hlv_lookup vpq_result_o[214]
+hlv_unit_output hlv_lookup vpq_result_o[215]
+hlv_unit_output hlv_lookup vpq_result_o[216]
+hlv_unit_output hlv_lookup vpq_result_o[217]
+hlv_unit_output hlv_lookup vpq_result_o[218]
+hlv_unit_output hlv_lookup vpq_result_o[219]
+hlv_unit_output hlv_lookup vpq_result_o[220]
+hlv_unit_output hlv_lookup vpq_result_o[221]
+hlv_unit_output hlv_lookup vpq_result_o[222]
+hlv_unit_output hlv_lookup vpq_result_o[223]
+hlv_unit_output hlv_lookup vpq_result_o[224]
+hlv_unit_output hlv_lookup vpq_result_o[225]
+hlv_unit_output hlv_lookup vpq_result_o[226]
+hlv_unit_output hlv_lookup vpq_result_o[227]
+hlv_unit_output hlv_lookup vpq_result_o[228]
+hlv_unit_output hlv_lookup vpq_result_o[229]
+hlv_unit_output hlv_lookup vpq_result_o[230]
+hlv_unit_output hlv_lookup vpq_result_o[231]
+hlv_unit_output hlv_lookup vpq_result_o[232]
+hlv_unit_output hlv_lookup vpq_result_o[233]
+hlv_unit_output hlv_lookup vpq_result_o[234]
+hlv_unit_output hlv_lookup vpq_result_o[235]
 hlv_unit_output hlv_table counter_rd_data_o
-hlv_unit_input hlv_table counter_rd_en_i
-hlv_unit_input hlv_table counter_rd_row_i
-hlv_unit_input hlv_table counter_write_i
-hlv_unit_input hlv_table init_counter_i
-hlv_unit_input hlv_table init_meta_i
-hlv_unit_input hlv_table init_row_i
 hlv_unit_output hlv_table meta_rd_data_o
-hlv_unit_input hlv_table meta_rd_en_i
-hlv_unit_input hlv_table meta_rd_row_i
-hlv_unit_input hlv_table table_write_i
+hlv_unit_input hlv_table table_write_i[385]
+hlv_unit_input hlv_table table_write_i[386]
+hlv_unit_input hlv_table table_write_i[389]
+hlv_unit_input hlv_table table_write_i[390]
+hlv_unit_input hlv_table table_write_i[391]
+hlv_unit_input hlv_table table_write_i[392]
+hlv_unit_input hlv_table table_write_i[393]
+hlv_unit_input hlv_table table_write_i[394]
+hlv_unit_input hlv_table table_write_i[395]
+hlv_unit_input hlv_table table_write_i[396]
+hlv_unit_input hlv_table table_write_i[397]
+hlv_unit_input hlv_table table_write_i[398]
+hlv_unit_input hlv_table table_write_i[399]
+hlv_unit_input hlv_table table_write_i[400]
+hlv_unit_input hlv_table table_write_i[401]
+hlv_unit_input hlv_table table_write_i[402]
+hlv_unit_input hlv_table table_write_i[403]
+hlv_unit_input hlv_table table_write_i[404]
+hlv_unit_input hlv_table table_write_i[405]
+hlv_unit_input hlv_table table_write_i[406]
+hlv_unit_input hlv_table table_write_i[407]
+hlv_unit_input hlv_table table_write_i[408]
+hlv_unit_input hlv_table table_write_i[409]
+hlv_unit_input hlv_table table_write_i[410]
+hlv_unit_input hlv_table table_write_i[411]
+hlv_unit_input hlv_table table_write_i[412]
+hlv_unit_input hlv_table table_write_i[413]
+hlv_unit_input hlv_table table_write_i[414]
+hlv_unit_input hlv_table table_write_i[415]
+hlv_unit_input hlv_table table_write_i[416]
+hlv_unit_input hlv_table table_write_i[417]
+hlv_unit_input hlv_table table_write_i[418]
+hlv_unit_input hlv_table table_write_i[419]
+hlv_unit_input hlv_table table_write_i[420]
+hlv_unit_input hlv_table table_write_i[421]
+hlv_unit_input hlv_table table_write_i[422]
+hlv_unit_input hlv_table table_write_i[423]
+hlv_unit_input hlv_table table_write_i[424]
+hlv_unit_input hlv_table table_write_i[425]
+hlv_unit_input hlv_table table_write_i[426]
+hlv_unit_input hlv_table table_write_i[427]
+hlv_unit_input hlv_table table_write_i[428]
+hlv_unit_input hlv_table table_write_i[429]
+hlv_unit_input hlv_table table_write_i[430]
+hlv_unit_input hlv_table table_write_i[431]
+hlv_unit_input hlv_table table_write_i[432]
+hlv_unit_input hlv_table table_write_i[433]
+hlv_unit_input hlv_table table_write_i[434]
+hlv_unit_input hlv_table table_write_i[435]
+hlv_unit_input hlv_table table_write_i[436]
+hlv_unit_input hlv_table table_write_i[437]
+hlv_unit_input hlv_table table_write_i[438]
+hlv_unit_input hlv_table table_write_i[439]
+hlv_unit_input hlv_table table_write_i[440]
+hlv_unit_input hlv_table table_write_i[441]
+hlv_unit_input hlv_table table_write_i[442]
+hlv_unit_input hlv_table table_write_i[443]
+hlv_unit_input hlv_table table_write_i[444]
+hlv_unit_input hlv_table table_write_i[445]
+hlv_unit_input hlv_table table_write_i[446]
+hlv_unit_input hlv_table table_write_i[447]
+hlv_unit_input hlv_table table_write_i[448]
+hlv_unit_input hlv_table table_write_i[449]
+hlv_unit_input hlv_table table_write_i[450]
+hlv_unit_input hlv_table table_write_i[451]
+hlv_unit_input hlv_table table_write_i[452]
+hlv_unit_input hlv_table table_write_i[453]
+hlv_unit_input hlv_table table_write_i[454]
+hlv_unit_input hlv_table table_write_i[455]
+hlv_unit_input hlv_table table_write_i[456]
+hlv_unit_input hlv_table table_write_i[457]
+hlv_unit_input hlv_table table_write_i[458]
+hlv_unit_input hlv_table table_write_i[459]
+hlv_unit_input hlv_table table_write_i[460]
+hlv_unit_input hlv_table table_write_i[461]
+hlv_unit_input hlv_table table_write_i[462]
+hlv_unit_input hlv_table table_write_i[463]
+hlv_unit_input hlv_table table_write_i[464]
+hlv_unit_input hlv_table table_write_i[465]
+hlv_unit_input hlv_table table_write_i[466]
+hlv_unit_input hlv_table table_write_i[467]
+hlv_unit_input hlv_table table_write_i[468]
+hlv_unit_input hlv_table table_write_i[469]
+hlv_unit_input hlv_table table_write_i[470]
+hlv_unit_input hlv_table table_write_i[471]
+hlv_unit_input hlv_table table_write_i[472]
+hlv_unit_input hlv_table table_write_i[473]
+hlv_unit_input hlv_table table_write_i[474]
+hlv_unit_input hlv_table table_write_i[475]
+hlv_unit_input hlv_table table_write_i[476]
+hlv_unit_input hlv_table table_write_i[477]
+hlv_unit_input hlv_table table_write_i[478]
+hlv_unit_input hlv_table table_write_i[479]
+hlv_unit_input hlv_table table_write_i[480]
+hlv_unit_input hlv_table table_write_i[481]
+hlv_unit_input hlv_table table_write_i[482]
+hlv_unit_input hlv_table table_write_i[483]
+hlv_unit_input hlv_table table_write_i[484]
+hlv_unit_input hlv_table table_write_i[485]
+hlv_unit_input hlv_table table_write_i[486]
+hlv_unit_input hlv_table table_write_i[487]
+hlv_unit_input hlv_table table_write_i[488]
+hlv_unit_input hlv_table table_write_i[489]
+hlv_unit_input hlv_table table_write_i[490]
+hlv_unit_input hlv_table table_write_i[491]
+hlv_unit_input hlv_table table_write_i[492]
+hlv_unit_input hlv_table table_write_i[493]
+hlv_unit_input hlv_table table_write_i[494]
+hlv_unit_input hlv_table table_write_i[495]
+hlv_unit_input hlv_table table_write_i[496]
+hlv_unit_input hlv_table table_write_i[497]
+hlv_unit_input hlv_table table_write_i[498]
+hlv_unit_input hlv_table table_write_i[499]
+hlv_unit_input hlv_table table_write_i[500]
+hlv_unit_input hlv_table table_write_i[501]
+hlv_unit_input hlv_table table_write_i[502]
+hlv_unit_input hlv_table table_write_i[503]
+hlv_unit_input hlv_table table_write_i[504]
+hlv_unit_input hlv_table table_write_i[505]
+hlv_unit_input hlv_table table_write_i[506]
+hlv_unit_input hlv_table table_write_i[507]
+hlv_unit_input hlv_table table_write_i[508]
+hlv_unit_input hlv_table table_write_i[509]
+hlv_unit_input hlv_table table_write_i[510]
+hlv_unit_input hlv_table table_write_i[511]
+hlv_unit_input hlv_table table_write_i[512]
+hlv_unit_input hlv_table table_write_i[513]
+hlv_unit_input hlv_table table_write_i[514]
+hlv_unit_input hlv_table table_write_i[515]
+hlv_unit_input hlv_table table_write_i[516]
+hlv_unit_input hlv_table table_write_i[517]
+hlv_unit_input hlv_table table_write_i[518]
+hlv_unit_input hlv_table table_write_i[519]
+hlv_unit_input hlv_table table_write_i[520]
+hlv_unit_input hlv_table table_write_i[521]
+hlv_unit_input hlv_table table_write_i[522]
+hlv_unit_input hlv_table table_write_i[523]
+hlv_unit_input hlv_table table_write_i[524]
+hlv_unit_input hlv_table table_write_i[525]
+hlv_unit_input hlv_table table_write_i[526]
+hlv_unit_input hlv_table table_write_i[527]
+hlv_unit_input hlv_table table_write_i[528]
+hlv_unit_input hlv_table table_write_i[529]
+hlv_unit_input hlv_table table_write_i[530]
+hlv_unit_input hlv_table table_write_i[531]
+hlv_unit_input hlv_table table_write_i[532]
+hlv_unit_input hlv_table table_write_i[533]
+hlv_unit_input hlv_table table_write_i[534]
+hlv_unit_input hlv_table table_write_i[535]
+hlv_unit_input hlv_table table_write_i[536]
+hlv_unit_input hlv_table table_write_i[537]
+hlv_unit_input hlv_table table_write_i[538]
+hlv_unit_input hlv_table table_write_i[539]
+hlv_unit_input hlv_table table_write_i[540]
+hlv_unit_input hlv_table table_write_i[541]
+hlv_unit_input hlv_table table_write_i[542]
+hlv_unit_input hlv_table table_write_i[543]
+hlv_unit_input hlv_table table_write_i[544]
+hlv_unit_input hlv_table table_write_i[545]
+hlv_unit_input hlv_table table_write_i[546]
+hlv_unit_input hlv_table table_write_i[547]
+hlv_unit_input hlv_table table_write_i[548]
+hlv_unit_input hlv_table table_write_i[549]
+hlv_unit_input hlv_table table_write_i[550]
+hlv_unit_input hlv_table table_write_i[551]
+hlv_unit_input hlv_table table_write_i[552]
+hlv_unit_input hlv_table table_write_i[553]
+hlv_unit_input hlv_table table_write_i[554]
+hlv_unit_input hlv_table table_write_i[555]
+hlv_unit_input hlv_table table_write_i[556]
+hlv_unit_input hlv_table table_write_i[557]
+hlv_unit_input hlv_table table_write_i[558]
+hlv_unit_input hlv_table table_write_i[559]
+hlv_unit_input hlv_table table_write_i[560]
+hlv_unit_input hlv_table table_write_i[561]
+hlv_unit_input hlv_table table_write_i[562]
+hlv_unit_input hlv_table table_write_i[563]
+hlv_unit_input hlv_table table_write_i[564]
+hlv_unit_input hlv_table table_write_i[565]
+hlv_unit_input hlv_table table_write_i[566]
+hlv_unit_input hlv_table table_write_i[567]
+hlv_unit_input hlv_table table_write_i[568]
+hlv_unit_input hlv_table table_write_i[569]
+hlv_unit_input hlv_table table_write_i[570]
+hlv_unit_input hlv_table table_write_i[571]
+hlv_unit_input hlv_table table_write_i[572]
+hlv_unit_input hlv_table table_write_i[573]
+hlv_unit_input hlv_table table_write_i[574]
+hlv_unit_input hlv_table table_write_i[575]
+hlv_unit_input hlv_table table_write_i[576]
+hlv_unit_input hlv_table table_write_i[577]
+hlv_unit_input hlv_table table_write_i[578]
+hlv_unit_input hlv_table table_write_i[579]
+hlv_unit_input hlv_table table_write_i[580]
+hlv_unit_input hlv_table table_write_i[581]
+hlv_unit_input hlv_table table_write_i[582]
+hlv_unit_input hlv_table table_write_i[583]
+hlv_unit_input hlv_table table_write_i[584]
+hlv_unit_input hlv_table table_write_i[585]
+hlv_unit_input hlv_table table_write_i[586]
+hlv_unit_input hlv_table table_write_i[587]
+hlv_unit_input hlv_table table_write_i[588]
+hlv_unit_input hlv_table table_write_i[589]
+hlv_unit_input hlv_table table_write_i[590]
+hlv_unit_input hlv_table table_write_i[591]
+hlv_unit_input hlv_table table_write_i[592]
+hlv_unit_input hlv_table table_write_i[593]
+hlv_unit_input hlv_table table_write_i[594]
+hlv_unit_input hlv_table table_write_i[595]
+hlv_unit_input hlv_table table_write_i[596]
+hlv_unit_input hlv_table table_write_i[597]
+hlv_unit_input hlv_table table_write_i[598]
+hlv_unit_input hlv_table table_write_i[599]
+hlv_unit_input hlv_table table_write_i[600]
+hlv_unit_input hlv_table table_write_i[601]
+hlv_unit_input hlv_table table_write_i[602]
+hlv_unit_input hlv_table table_write_i[603]
+hlv_unit_input hlv_table table_write_i[604]
+hlv_unit_input hlv_table table_write_i[605]
+hlv_unit_input hlv_table table_write_i[606]
+hlv_unit_input hlv_table table_write_i[607]
+hlv_unit_input hlv_table table_write_i[608]
+hlv_unit_input hlv_table table_write_i[609]
+hlv_unit_input hlv_table table_write_i[610]
+hlv_unit_input hlv_table table_write_i[611]
+hlv_unit_input hlv_table table_write_i[612]
+hlv_unit_input hlv_table table_write_i[613]
+hlv_unit_input hlv_table table_write_i[614]
+hlv_unit_input hlv_table table_write_i[615]
+hlv_unit_input hlv_table table_write_i[616]
+hlv_unit_input hlv_table table_write_i[617]
+hlv_unit_input hlv_table table_write_i[618]
+hlv_unit_input hlv_table table_write_i[619]
+hlv_unit_input hlv_table table_write_i[620]
+hlv_unit_input hlv_table table_write_i[621]
+hlv_unit_input hlv_table table_write_i[622]
+hlv_unit_input hlv_table table_write_i[623]
+hlv_unit_input hlv_table table_write_i[624]
+hlv_unit_input hlv_table table_write_i[625]
+hlv_unit_input hlv_table table_write_i[626]
+hlv_unit_input hlv_table table_write_i[627]
+hlv_unit_input hlv_table table_write_i[628]
+hlv_unit_input hlv_table table_write_i[629]
+hlv_unit_input hlv_table table_write_i[630]
+hlv_unit_input hlv_table table_write_i[631]
+hlv_unit_input hlv_table table_write_i[632]
+hlv_unit_input hlv_table table_write_i[633]
+hlv_unit_input hlv_table table_write_i[634]
+hlv_unit_input hlv_table table_write_i[635]
+hlv_unit_input hlv_table table_write_i[636]
+hlv_unit_input hlv_table table_write_i[637]
+hlv_unit_input hlv_table table_write_i[638]
+hlv_unit_input hlv_table table_write_i[639]
+hlv_unit_input hlv_table table_write_i[640]
+hlv_unit_input hlv_table table_write_i[641]
+hlv_unit_input hlv_table table_write_i[642]
+hlv_unit_input hlv_table table_write_i[643]
+hlv_unit_input hlv_table table_write_i[644]
+hlv_unit_input hlv_table table_write_i[774]
+hlv_unit_input hlv_table table_write_i[775]
+hlv_unit_input hlv_table table_write_i[778]
+hlv_unit_input hlv_table table_write_i[779]
+hlv_unit_input hlv_table table_write_i[780]
+hlv_unit_input hlv_table table_write_i[781]
+hlv_unit_input hlv_table table_write_i[782]
+hlv_unit_input hlv_table table_write_i[783]
+hlv_unit_input hlv_table table_write_i[784]
+hlv_unit_input hlv_table table_write_i[785]
+hlv_unit_input hlv_table table_write_i[786]
+hlv_unit_input hlv_table table_write_i[787]
+hlv_unit_input hlv_table table_write_i[788]
+hlv_unit_input hlv_table table_write_i[789]
+hlv_unit_input hlv_table table_write_i[790]
+hlv_unit_input hlv_table table_write_i[791]
+hlv_unit_input hlv_table table_write_i[792]
+hlv_unit_input hlv_table table_write_i[793]
+hlv_unit_input hlv_table table_write_i[794]
+hlv_unit_input hlv_table table_write_i[795]
+hlv_unit_input hlv_table table_write_i[796]
+hlv_unit_input hlv_table table_write_i[797]
+hlv_unit_input hlv_table table_write_i[798]
+hlv_unit_input hlv_table table_write_i[799]
+hlv_unit_input hlv_table table_write_i[800]
+hlv_unit_input hlv_table table_write_i[801]
+hlv_unit_input hlv_table table_write_i[802]
+hlv_unit_input hlv_table table_write_i[803]
+hlv_unit_input hlv_table table_write_i[804]
+hlv_unit_input hlv_table table_write_i[805]
+hlv_unit_input hlv_table table_write_i[806]
+hlv_unit_input hlv_table table_write_i[807]
+hlv_unit_input hlv_table table_write_i[808]
+hlv_unit_input hlv_table table_write_i[809]
+hlv_unit_input hlv_table table_write_i[810]
+hlv_unit_input hlv_table table_write_i[811]
+hlv_unit_input hlv_table table_write_i[812]
+hlv_unit_input hlv_table table_write_i[813]
+hlv_unit_input hlv_table table_write_i[814]
+hlv_unit_input hlv_table table_write_i[815]
+hlv_unit_input hlv_table table_write_i[816]
+hlv_unit_input hlv_table table_write_i[817]
+hlv_unit_input hlv_table table_write_i[818]
+hlv_unit_input hlv_table table_write_i[819]
+hlv_unit_input hlv_table table_write_i[820]
+hlv_unit_input hlv_table table_write_i[821]
+hlv_unit_input hlv_table table_write_i[822]
+hlv_unit_input hlv_table table_write_i[823]
+hlv_unit_input hlv_table table_write_i[824]
+hlv_unit_input hlv_table table_write_i[825]
+hlv_unit_input hlv_table table_write_i[826]
+hlv_unit_input hlv_table table_write_i[827]
+hlv_unit_input hlv_table table_write_i[828]
+hlv_unit_input hlv_table table_write_i[829]
+hlv_unit_input hlv_table table_write_i[830]
+hlv_unit_input hlv_table table_write_i[831]
+hlv_unit_input hlv_table table_write_i[832]
+hlv_unit_input hlv_table table_write_i[833]
+hlv_unit_input hlv_table table_write_i[834]
+hlv_unit_input hlv_table table_write_i[835]
+hlv_unit_input hlv_table table_write_i[836]
+hlv_unit_input hlv_table table_write_i[837]
+hlv_unit_input hlv_table table_write_i[838]
+hlv_unit_input hlv_table table_write_i[839]
+hlv_unit_input hlv_table table_write_i[840]
+hlv_unit_input hlv_table table_write_i[841]
+hlv_unit_input hlv_table table_write_i[842]
+hlv_unit_input hlv_table table_write_i[843]
+hlv_unit_input hlv_table table_write_i[844]
+hlv_unit_input hlv_table table_write_i[845]
+hlv_unit_input hlv_table table_write_i[846]
+hlv_unit_input hlv_table table_write_i[847]
+hlv_unit_input hlv_table table_write_i[848]
+hlv_unit_input hlv_table table_write_i[849]
+hlv_unit_input hlv_table table_write_i[850]
+hlv_unit_input hlv_table table_write_i[851]
+hlv_unit_input hlv_table table_write_i[852]
+hlv_unit_input hlv_table table_write_i[853]
+hlv_unit_input hlv_table table_write_i[854]
+hlv_unit_input hlv_table table_write_i[855]
+hlv_unit_input hlv_table table_write_i[856]
+hlv_unit_input hlv_table table_write_i[857]
+hlv_unit_input hlv_table table_write_i[858]
+hlv_unit_input hlv_table table_write_i[859]
+hlv_unit_input hlv_table table_write_i[860]
+hlv_unit_input hlv_table table_write_i[861]
+hlv_unit_input hlv_table table_write_i[862]
+hlv_unit_input hlv_table table_write_i[863]
+hlv_unit_input hlv_table table_write_i[864]
+hlv_unit_input hlv_table table_write_i[865]
+hlv_unit_input hlv_table table_write_i[866]
+hlv_unit_input hlv_table table_write_i[867]
+hlv_unit_input hlv_table table_write_i[868]
+hlv_unit_input hlv_table table_write_i[869]
+hlv_unit_input hlv_table table_write_i[870]
+hlv_unit_input hlv_table table_write_i[871]
+hlv_unit_input hlv_table table_write_i[872]
+hlv_unit_input hlv_table table_write_i[873]
+hlv_unit_input hlv_table table_write_i[874]
+hlv_unit_input hlv_table table_write_i[875]
+hlv_unit_input hlv_table table_write_i[876]
+hlv_unit_input hlv_table table_write_i[877]
+hlv_unit_input hlv_table table_write_i[878]
+hlv_unit_input hlv_table table_write_i[879]
+hlv_unit_input hlv_table table_write_i[880]
+hlv_unit_input hlv_table table_write_i[881]
+hlv_unit_input hlv_table table_write_i[882]
+hlv_unit_input hlv_table table_write_i[883]
+hlv_unit_input hlv_table table_write_i[884]
+hlv_unit_input hlv_table table_write_i[885]
+hlv_unit_input hlv_table table_write_i[886]
+hlv_unit_input hlv_table table_write_i[887]
+hlv_unit_input hlv_table table_write_i[888]
+hlv_unit_input hlv_table table_write_i[889]
+hlv_unit_input hlv_table table_write_i[890]
+hlv_unit_input hlv_table table_write_i[891]
+hlv_unit_input hlv_table table_write_i[892]
+hlv_unit_input hlv_table table_write_i[893]
+hlv_unit_input hlv_table table_write_i[894]
+hlv_unit_input hlv_table table_write_i[895]
+hlv_unit_input hlv_table table_write_i[896]
+hlv_unit_input hlv_table table_write_i[897]
+hlv_unit_input hlv_table table_write_i[898]
+hlv_unit_input hlv_table table_write_i[899]
+hlv_unit_input hlv_table table_write_i[900]
+hlv_unit_input hlv_table table_write_i[901]
+hlv_unit_input hlv_table table_write_i[902]
+hlv_unit_input hlv_table table_write_i[903]
+hlv_unit_input hlv_table table_write_i[904]
+hlv_unit_input hlv_table table_write_i[905]
+hlv_unit_input hlv_table table_write_i[906]
+hlv_unit_input hlv_table table_write_i[907]
+hlv_unit_input hlv_table table_write_i[908]
+hlv_unit_input hlv_table table_write_i[909]
+hlv_unit_input hlv_table table_write_i[910]
+hlv_unit_input hlv_table table_write_i[911]
+hlv_unit_input hlv_table table_write_i[912]
+hlv_unit_input hlv_table table_write_i[913]
+hlv_unit_input hlv_table table_write_i[914]
+hlv_unit_input hlv_table table_write_i[915]
+hlv_unit_input hlv_table table_write_i[916]
+hlv_unit_input hlv_table table_write_i[917]
+hlv_unit_input hlv_table table_write_i[918]
+hlv_unit_input hlv_table table_write_i[919]
+hlv_unit_input hlv_table table_write_i[920]
+hlv_unit_input hlv_table table_write_i[921]
+hlv_unit_input hlv_table table_write_i[922]
+hlv_unit_input hlv_table table_write_i[923]
+hlv_unit_input hlv_table table_write_i[924]
+hlv_unit_input hlv_table table_write_i[925]
+hlv_unit_input hlv_table table_write_i[926]
+hlv_unit_input hlv_table table_write_i[927]
+hlv_unit_input hlv_table table_write_i[928]
+hlv_unit_input hlv_table table_write_i[929]
+hlv_unit_input hlv_table table_write_i[930]
+hlv_unit_input hlv_table table_write_i[931]
+hlv_unit_input hlv_table table_write_i[932]
+hlv_unit_input hlv_table table_write_i[933]
+hlv_unit_input hlv_table table_write_i[934]
+hlv_unit_input hlv_table table_write_i[935]
+hlv_unit_input hlv_table table_write_i[936]
+hlv_unit_input hlv_table table_write_i[937]
+hlv_unit_input hlv_table table_write_i[938]
+hlv_unit_input hlv_table table_write_i[939]
+hlv_unit_input hlv_table table_write_i[940]
+hlv_unit_input hlv_table table_write_i[941]
+hlv_unit_input hlv_table table_write_i[942]
+hlv_unit_input hlv_table table_write_i[943]
+hlv_unit_input hlv_table table_write_i[944]
+hlv_unit_input hlv_table table_write_i[945]
+hlv_unit_input hlv_table table_write_i[946]
+hlv_unit_input hlv_table table_write_i[947]
+hlv_unit_input hlv_table table_write_i[948]
+hlv_unit_input hlv_table table_write_i[949]
+hlv_unit_input hlv_table table_write_i[950]
+hlv_unit_input hlv_table table_write_i[951]
+hlv_unit_input hlv_table table_write_i[952]
+hlv_unit_input hlv_table table_write_i[953]
+hlv_unit_input hlv_table table_write_i[954]
+hlv_unit_input hlv_table table_write_i[955]
+hlv_unit_input hlv_table table_write_i[956]
+hlv_unit_input hlv_table table_write_i[957]
+hlv_unit_input hlv_table table_write_i[958]
+hlv_unit_input hlv_table table_write_i[959]
+hlv_unit_input hlv_table table_write_i[960]
+hlv_unit_input hlv_table table_write_i[961]
+hlv_unit_input hlv_table table_write_i[962]
+hlv_unit_input hlv_table table_write_i[963]
+hlv_unit_input hlv_table table_write_i[964]
+hlv_unit_input hlv_table table_write_i[965]
+hlv_unit_input hlv_table table_write_i[966]
+hlv_unit_input hlv_table table_write_i[967]
+hlv_unit_input hlv_table table_write_i[968]
+hlv_unit_input hlv_table table_write_i[969]
+hlv_unit_input hlv_table table_write_i[970]
+hlv_unit_input hlv_table table_write_i[971]
+hlv_unit_input hlv_table table_write_i[972]
+hlv_unit_input hlv_table table_write_i[973]
+hlv_unit_input hlv_table table_write_i[974]
+hlv_unit_input hlv_table table_write_i[975]
+hlv_unit_input hlv_table table_write_i[976]
+hlv_unit_input hlv_table table_write_i[977]
+hlv_unit_input hlv_table table_write_i[978]
+hlv_unit_input hlv_table table_write_i[979]
+hlv_unit_input hlv_table table_write_i[980]
+hlv_unit_input hlv_table table_write_i[981]
+hlv_unit_input hlv_table table_write_i[982]
+hlv_unit_input hlv_table table_write_i[983]
+hlv_unit_input hlv_table table_write_i[984]
+hlv_unit_input hlv_table table_write_i[985]
+hlv_unit_input hlv_table table_write_i[986]
+hlv_unit_input hlv_table table_write_i[987]
+hlv_unit_input hlv_table table_write_i[988]
+hlv_unit_input hlv_table table_write_i[989]
+hlv_unit_input hlv_table table_write_i[990]
+hlv_unit_input hlv_table table_write_i[991]
+hlv_unit_input hlv_table table_write_i[992]
+hlv_unit_input hlv_table table_write_i[993]
+hlv_unit_input hlv_table table_write_i[994]
+hlv_unit_input hlv_table table_write_i[995]
+hlv_unit_input hlv_table table_write_i[996]
+hlv_unit_input hlv_table table_write_i[997]
+hlv_unit_input hlv_table table_write_i[998]
+hlv_unit_input hlv_table table_write_i[999]
+hlv_unit_input hlv_table table_write_i[1000]
+hlv_unit_input hlv_table table_write_i[1001]
+hlv_unit_input hlv_table table_write_i[1002]
+hlv_unit_input hlv_table table_write_i[1003]
+hlv_unit_input hlv_table table_write_i[1004]
+hlv_unit_input hlv_table table_write_i[1005]
+hlv_unit_input hlv_table table_write_i[1006]
+hlv_unit_input hlv_table table_write_i[1007]
+hlv_unit_input hlv_table table_write_i[1008]
+hlv_unit_input hlv_table table_write_i[1009]
+hlv_unit_input hlv_table table_write_i[1010]
+hlv_unit_input hlv_table table_write_i[1011]
+hlv_unit_input hlv_table table_write_i[1012]
+hlv_unit_input hlv_table table_write_i[1013]
+hlv_unit_input hlv_table table_write_i[1014]
+hlv_unit_input hlv_table table_write_i[1015]
+hlv_unit_input hlv_table table_write_i[1016]
+hlv_unit_input hlv_table table_write_i[1017]
+hlv_unit_input hlv_table table_write_i[1018]
+hlv_unit_input hlv_table table_write_i[1019]
+hlv_unit_input hlv_table table_write_i[1020]
+hlv_unit_input hlv_table table_write_i[1021]
+hlv_unit_input hlv_table table_write_i[1022]
+hlv_unit_input hlv_table table_write_i[1023]
+hlv_unit_input hlv_table table_write_i[1024]
+hlv_unit_input hlv_table table_write_i[1025]
+hlv_unit_input hlv_table table_write_i[1026]
+hlv_unit_input hlv_table table_write_i[1027]
+hlv_unit_input hlv_table table_write_i[1028]
+hlv_unit_input hlv_table table_write_i[1029]
+hlv_unit_input hlv_table table_write_i[1030]
+hlv_unit_input hlv_table table_write_i[1031]
+hlv_unit_input hlv_table table_write_i[1032]
+hlv_unit_input hlv_table table_write_i[1033]
+hlv_unit_input hlv_table table_write_i[1036]
+hlv_unit_input hlv_table table_write_i[1037]
+hlv_unit_input hlv_table table_write_i[1038]
+hlv_unit_input hlv_table table_write_i[1039]
+hlv_unit_input hlv_table table_write_i[1040]
+hlv_unit_input hlv_table table_write_i[1041]
+hlv_unit_input hlv_table table_write_i[1042]
+hlv_unit_input hlv_table table_write_i[1043]
+hlv_unit_input hlv_table table_write_i[1044]
+hlv_unit_input hlv_table table_write_i[1045]
+hlv_unit_input hlv_table table_write_i[1046]
+hlv_unit_input hlv_table table_write_i[1047]
+hlv_unit_input hlv_table table_write_i[1048]
+hlv_unit_input hlv_table table_write_i[1049]
+hlv_unit_input hlv_table table_write_i[1050]
+hlv_unit_input hlv_table table_write_i[1051]
+hlv_unit_input hlv_table table_write_i[1052]
+hlv_unit_input hlv_table table_write_i[1053]
+hlv_unit_input hlv_table table_write_i[1054]
+hlv_unit_input hlv_table table_write_i[1055]
+hlv_unit_input hlv_table table_write_i[1056]
+hlv_unit_input hlv_table table_write_i[1057]
+hlv_unit_input hlv_table table_write_i[1058]
+hlv_unit_input hlv_table table_write_i[1059]
+hlv_unit_input hlv_table table_write_i[1060]
+hlv_unit_input hlv_table table_write_i[1061]
+hlv_unit_input hlv_table table_write_i[1062]
+hlv_unit_input hlv_table table_write_i[1063]
+hlv_unit_input hlv_table table_write_i[1064]
+hlv_unit_input hlv_table table_write_i[1065]
+hlv_unit_input hlv_table table_write_i[1066]
+hlv_unit_input hlv_table table_write_i[1067]
+hlv_unit_input hlv_table table_write_i[1068]
+hlv_unit_input hlv_table table_write_i[1069]
+hlv_unit_input hlv_table table_write_i[1070]
+hlv_unit_input hlv_table table_write_i[1071]
+hlv_unit_input hlv_table table_write_i[1072]
+hlv_unit_input hlv_table table_write_i[1073]
+hlv_unit_input hlv_table table_write_i[1074]
+hlv_unit_input hlv_table table_write_i[1075]
+hlv_unit_input hlv_table table_write_i[1076]
+hlv_unit_input hlv_table table_write_i[1077]
+hlv_unit_input hlv_table table_write_i[1078]
+hlv_unit_input hlv_table table_write_i[1079]
+hlv_unit_input hlv_table table_write_i[1080]
+hlv_unit_input hlv_table table_write_i[1081]
+hlv_unit_input hlv_table table_write_i[1082]
+hlv_unit_input hlv_table table_write_i[1083]
+hlv_unit_input hlv_table table_write_i[1084]
+hlv_unit_input hlv_table table_write_i[1085]
+hlv_unit_input hlv_table table_write_i[1086]
+hlv_unit_input hlv_table table_write_i[1087]
+hlv_unit_input hlv_table table_write_i[1088]
+hlv_unit_input hlv_table table_write_i[1089]
+hlv_unit_input hlv_table table_write_i[1090]
+hlv_unit_input hlv_table table_write_i[1091]
+hlv_unit_input hlv_table table_write_i[1092]
+hlv_unit_input hlv_table table_write_i[1093]
+hlv_unit_input hlv_table table_write_i[1094]
+hlv_unit_input hlv_table table_write_i[1095]
+hlv_unit_input hlv_table table_write_i[1096]
+hlv_unit_input hlv_table table_write_i[1097]
+hlv_unit_input hlv_table table_write_i[1098]
+hlv_unit_input hlv_table table_write_i[1099]
+hlv_unit_input hlv_table table_write_i[1100]
+hlv_unit_input hlv_table table_write_i[1101]
+hlv_unit_input hlv_table table_write_i[1102]
+hlv_unit_input hlv_table table_write_i[1103]
+hlv_unit_input hlv_table table_write_i[1104]
+hlv_unit_input hlv_table table_write_i[1105]
+hlv_unit_input hlv_table table_write_i[1106]
+hlv_unit_input hlv_table table_write_i[1107]
+hlv_unit_input hlv_table table_write_i[1108]
+hlv_unit_input hlv_table table_write_i[1109]
+hlv_unit_input hlv_table table_write_i[1110]
+hlv_unit_input hlv_table table_write_i[1111]
+hlv_unit_input hlv_table table_write_i[1112]
+hlv_unit_input hlv_table table_write_i[1113]
+hlv_unit_input hlv_table table_write_i[1114]
+hlv_unit_input hlv_table table_write_i[1115]
+hlv_unit_input hlv_table table_write_i[1116]
+hlv_unit_input hlv_table table_write_i[1117]
+hlv_unit_input hlv_table table_write_i[1118]
+hlv_unit_input hlv_table table_write_i[1119]
+hlv_unit_input hlv_table table_write_i[1120]
+hlv_unit_input hlv_table table_write_i[1121]
+hlv_unit_input hlv_table table_write_i[1122]
+hlv_unit_input hlv_table table_write_i[1123]
+hlv_unit_input hlv_table table_write_i[1124]
+hlv_unit_input hlv_table table_write_i[1125]
+hlv_unit_input hlv_table table_write_i[1126]
+hlv_unit_input hlv_table table_write_i[1127]
+hlv_unit_input hlv_table table_write_i[1128]
+hlv_unit_input hlv_table table_write_i[1129]
+hlv_unit_input hlv_table table_write_i[1130]
+hlv_unit_input hlv_table table_write_i[1131]
+hlv_unit_input hlv_table table_write_i[1132]
+hlv_unit_input hlv_table table_write_i[1133]
+hlv_unit_input hlv_table table_write_i[1134]
+hlv_unit_input hlv_table table_write_i[1135]
+hlv_unit_input hlv_table table_write_i[1136]
+hlv_unit_input hlv_table table_write_i[1137]
+hlv_unit_input hlv_table table_write_i[1138]
+hlv_unit_input hlv_table table_write_i[1139]
+hlv_unit_input hlv_table table_write_i[1140]
+hlv_unit_input hlv_table table_write_i[1141]
+hlv_unit_input hlv_table table_write_i[1142]
+hlv_unit_input hlv_table table_write_i[1143]
+hlv_unit_input hlv_table table_write_i[1144]
+hlv_unit_input hlv_table table_write_i[1145]
+hlv_unit_input hlv_table table_write_i[1146]
+hlv_unit_input hlv_table table_write_i[1147]
+hlv_unit_input hlv_table table_write_i[1148]
+hlv_unit_input hlv_table table_write_i[1149]
+hlv_unit_input hlv_table table_write_i[1150]
+hlv_unit_input hlv_table table_write_i[1151]
+hlv_unit_input hlv_table table_write_i[1152]
+hlv_unit_input hlv_table table_write_i[1153]
+hlv_unit_input hlv_table table_write_i[1154]
+hlv_unit_input hlv_table table_write_i[1155]
+hlv_unit_input hlv_table table_write_i[1156]
+hlv_unit_input hlv_table table_write_i[1157]
+hlv_unit_input hlv_table table_write_i[1158]
+hlv_unit_input hlv_table table_write_i[1159]
+hlv_unit_input hlv_table table_write_i[1163]
+hlv_unit_input hlv_table table_write_i[1164]
+hlv_unit_input hlv_table table_write_i[1167]
+hlv_unit_input hlv_table table_write_i[1168]
+hlv_unit_input hlv_table table_write_i[1169]
+hlv_unit_input hlv_table table_write_i[1170]
+hlv_unit_input hlv_table table_write_i[1171]
+hlv_unit_input hlv_table table_write_i[1172]
+hlv_unit_input hlv_table table_write_i[1173]
+hlv_unit_input hlv_table table_write_i[1174]
+hlv_unit_input hlv_table table_write_i[1175]
+hlv_unit_input hlv_table table_write_i[1176]
+hlv_unit_input hlv_table table_write_i[1177]
+hlv_unit_input hlv_table table_write_i[1178]
+hlv_unit_input hlv_table table_write_i[1179]
+hlv_unit_input hlv_table table_write_i[1180]
+hlv_unit_input hlv_table table_write_i[1181]
+hlv_unit_input hlv_table table_write_i[1182]
+hlv_unit_input hlv_table table_write_i[1183]
+hlv_unit_input hlv_table table_write_i[1184]
+hlv_unit_input hlv_table table_write_i[1185]
+hlv_unit_input hlv_table table_write_i[1186]
+hlv_unit_input hlv_table table_write_i[1187]
+hlv_unit_input hlv_table table_write_i[1188]
+hlv_unit_input hlv_table table_write_i[1189]
+hlv_unit_input hlv_table table_write_i[1190]
+hlv_unit_input hlv_table table_write_i[1191]
+hlv_unit_input hlv_table table_write_i[1192]
+hlv_unit_input hlv_table table_write_i[1193]
+hlv_unit_input hlv_table table_write_i[1194]
+hlv_unit_input hlv_table table_write_i[1195]
+hlv_unit_input hlv_table table_write_i[1196]
+hlv_unit_input hlv_table table_write_i[1197]
+hlv_unit_input hlv_table table_write_i[1198]
+hlv_unit_input hlv_table table_write_i[1199]
+hlv_unit_input hlv_table table_write_i[1200]
+hlv_unit_input hlv_table table_write_i[1201]
+hlv_unit_input hlv_table table_write_i[1202]
+hlv_unit_input hlv_table table_write_i[1203]
+hlv_unit_input hlv_table table_write_i[1204]
+hlv_unit_input hlv_table table_write_i[1205]
+hlv_unit_input hlv_table table_write_i[1206]
+hlv_unit_input hlv_table table_write_i[1207]
+hlv_unit_input hlv_table table_write_i[1208]
+hlv_unit_input hlv_table table_write_i[1209]
+hlv_unit_input hlv_table table_write_i[1210]
+hlv_unit_input hlv_table table_write_i[1211]
+hlv_unit_input hlv_table table_write_i[1212]
+hlv_unit_input hlv_table table_write_i[1213]
+hlv_unit_input hlv_table table_write_i[1214]
+hlv_unit_input hlv_table table_write_i[1215]
+hlv_unit_input hlv_table table_write_i[1216]
+hlv_unit_input hlv_table table_write_i[1217]
+hlv_unit_input hlv_table table_write_i[1218]
+hlv_unit_input hlv_table table_write_i[1219]
+hlv_unit_input hlv_table table_write_i[1220]
+hlv_unit_input hlv_table table_write_i[1221]
+hlv_unit_input hlv_table table_write_i[1222]
+hlv_unit_input hlv_table table_write_i[1223]
+hlv_unit_input hlv_table table_write_i[1224]
+hlv_unit_input hlv_table table_write_i[1225]
+hlv_unit_input hlv_table table_write_i[1226]
+hlv_unit_input hlv_table table_write_i[1227]
+hlv_unit_input hlv_table table_write_i[1228]
+hlv_unit_input hlv_table table_write_i[1229]
+hlv_unit_input hlv_table table_write_i[1230]
+hlv_unit_input hlv_table table_write_i[1231]
+hlv_unit_input hlv_table table_write_i[1232]
+hlv_unit_input hlv_table table_write_i[1233]
+hlv_unit_input hlv_table table_write_i[1234]
+hlv_unit_input hlv_table table_write_i[1235]
+hlv_unit_input hlv_table table_write_i[1236]
+hlv_unit_input hlv_table table_write_i[1237]
+hlv_unit_input hlv_table table_write_i[1238]
+hlv_unit_input hlv_table table_write_i[1239]
+hlv_unit_input hlv_table table_write_i[1240]
+hlv_unit_input hlv_table table_write_i[1241]
+hlv_unit_input hlv_table table_write_i[1242]
+hlv_unit_input hlv_table table_write_i[1243]
+hlv_unit_input hlv_table table_write_i[1244]
+hlv_unit_input hlv_table table_write_i[1245]
+hlv_unit_input hlv_table table_write_i[1246]
+hlv_unit_input hlv_table table_write_i[1247]
+hlv_unit_input hlv_table table_write_i[1248]
+hlv_unit_input hlv_table table_write_i[1249]
+hlv_unit_input hlv_table table_write_i[1250]
+hlv_unit_input hlv_table table_write_i[1251]
+hlv_unit_input hlv_table table_write_i[1252]
+hlv_unit_input hlv_table table_write_i[1253]
+hlv_unit_input hlv_table table_write_i[1254]
+hlv_unit_input hlv_table table_write_i[1255]
+hlv_unit_input hlv_table table_write_i[1256]
+hlv_unit_input hlv_table table_write_i[1257]
+hlv_unit_input hlv_table table_write_i[1258]
+hlv_unit_input hlv_table table_write_i[1259]
+hlv_unit_input hlv_table table_write_i[1260]
+hlv_unit_input hlv_table table_write_i[1261]
+hlv_unit_input hlv_table table_write_i[1262]
+hlv_unit_input hlv_table table_write_i[1263]
+hlv_unit_input hlv_table table_write_i[1264]
+hlv_unit_input hlv_table table_write_i[1265]
+hlv_unit_input hlv_table table_write_i[1266]
+hlv_unit_input hlv_table table_write_i[1267]
+hlv_unit_input hlv_table table_write_i[1268]
+hlv_unit_input hlv_table table_write_i[1269]
+hlv_unit_input hlv_table table_write_i[1270]
+hlv_unit_input hlv_table table_write_i[1271]
+hlv_unit_input hlv_table table_write_i[1272]
+hlv_unit_input hlv_table table_write_i[1273]
+hlv_unit_input hlv_table table_write_i[1274]
+hlv_unit_input hlv_table table_write_i[1275]
+hlv_unit_input hlv_table table_write_i[1276]
+hlv_unit_input hlv_table table_write_i[1277]
+hlv_unit_input hlv_table table_write_i[1278]
+hlv_unit_input hlv_table table_write_i[1279]
+hlv_unit_input hlv_table table_write_i[1280]
+hlv_unit_input hlv_table table_write_i[1281]
+hlv_unit_input hlv_table table_write_i[1282]
+hlv_unit_input hlv_table table_write_i[1283]
+hlv_unit_input hlv_table table_write_i[1284]
+hlv_unit_input hlv_table table_write_i[1285]
+hlv_unit_input hlv_table table_write_i[1286]
+hlv_unit_input hlv_table table_write_i[1287]
+hlv_unit_input hlv_table table_write_i[1288]
+hlv_unit_input hlv_table table_write_i[1289]
+hlv_unit_input hlv_table table_write_i[1290]
+hlv_unit_input hlv_table table_write_i[1291]
+hlv_unit_input hlv_table table_write_i[1292]
+hlv_unit_input hlv_table table_write_i[1293]
+hlv_unit_input hlv_table table_write_i[1294]
+hlv_unit_input hlv_table table_write_i[1295]
+hlv_unit_input hlv_table table_write_i[1296]
+hlv_unit_input hlv_table table_write_i[1297]
+hlv_unit_input hlv_table table_write_i[1298]
+hlv_unit_input hlv_table table_write_i[1299]
+hlv_unit_input hlv_table table_write_i[1300]
+hlv_unit_input hlv_table table_write_i[1301]
+hlv_unit_input hlv_table table_write_i[1302]
+hlv_unit_input hlv_table table_write_i[1303]
+hlv_unit_input hlv_table table_write_i[1304]
+hlv_unit_input hlv_table table_write_i[1305]
+hlv_unit_input hlv_table table_write_i[1306]
+hlv_unit_input hlv_table table_write_i[1307]
+hlv_unit_input hlv_table table_write_i[1308]
+hlv_unit_input hlv_table table_write_i[1309]
+hlv_unit_input hlv_table table_write_i[1310]
+hlv_unit_input hlv_table table_write_i[1311]
+hlv_unit_input hlv_table table_write_i[1312]
+hlv_unit_input hlv_table table_write_i[1313]
+hlv_unit_input hlv_table table_write_i[1314]
+hlv_unit_input hlv_table table_write_i[1315]
+hlv_unit_input hlv_table table_write_i[1316]
+hlv_unit_input hlv_table table_write_i[1317]
+hlv_unit_input hlv_table table_write_i[1318]
+hlv_unit_input hlv_table table_write_i[1319]
+hlv_unit_input hlv_table table_write_i[1320]
+hlv_unit_input hlv_table table_write_i[1321]
+hlv_unit_input hlv_table table_write_i[1322]
+hlv_unit_input hlv_table table_write_i[1323]
+hlv_unit_input hlv_table table_write_i[1324]
+hlv_unit_input hlv_table table_write_i[1325]
+hlv_unit_input hlv_table table_write_i[1326]
+hlv_unit_input hlv_table table_write_i[1327]
+hlv_unit_input hlv_table table_write_i[1328]
+hlv_unit_input hlv_table table_write_i[1329]
+hlv_unit_input hlv_table table_write_i[1330]
+hlv_unit_input hlv_table table_write_i[1331]
+hlv_unit_input hlv_table table_write_i[1332]
+hlv_unit_input hlv_table table_write_i[1333]
+hlv_unit_input hlv_table table_write_i[1334]
+hlv_unit_input hlv_table table_write_i[1335]
+hlv_unit_input hlv_table table_write_i[1336]
+hlv_unit_input hlv_table table_write_i[1337]
+hlv_unit_input hlv_table table_write_i[1338]
+hlv_unit_input hlv_table table_write_i[1339]
+hlv_unit_input hlv_table table_write_i[1340]
+hlv_unit_input hlv_table table_write_i[1341]
+hlv_unit_input hlv_table table_write_i[1342]
+hlv_unit_input hlv_table table_write_i[1343]
+hlv_unit_input hlv_table table_write_i[1344]
+hlv_unit_input hlv_table table_write_i[1345]
+hlv_unit_input hlv_table table_write_i[1346]
+hlv_unit_input hlv_table table_write_i[1347]
+hlv_unit_input hlv_table table_write_i[1348]
+hlv_unit_input hlv_table table_write_i[1349]
+hlv_unit_input hlv_table table_write_i[1350]
+hlv_unit_input hlv_table table_write_i[1351]
+hlv_unit_input hlv_table table_write_i[1352]
+hlv_unit_input hlv_table table_write_i[1353]
+hlv_unit_input hlv_table table_write_i[1354]
+hlv_unit_input hlv_table table_write_i[1355]
+hlv_unit_input hlv_table table_write_i[1356]
+hlv_unit_input hlv_table table_write_i[1357]
+hlv_unit_input hlv_table table_write_i[1358]
+hlv_unit_input hlv_table table_write_i[1359]
+hlv_unit_input hlv_table table_write_i[1360]
+hlv_unit_input hlv_table table_write_i[1361]
+hlv_unit_input hlv_table table_write_i[1362]
+hlv_unit_input hlv_table table_write_i[1363]
+hlv_unit_input hlv_table table_write_i[1364]
+hlv_unit_input hlv_table table_write_i[1365]
+hlv_unit_input hlv_table table_write_i[1366]
+hlv_unit_input hlv_table table_write_i[1367]
+hlv_unit_input hlv_table table_write_i[1368]
+hlv_unit_input hlv_table table_write_i[1369]
+hlv_unit_input hlv_table table_write_i[1370]
+hlv_unit_input hlv_table table_write_i[1371]
+hlv_unit_input hlv_table table_write_i[1372]
+hlv_unit_input hlv_table table_write_i[1373]
+hlv_unit_input hlv_table table_write_i[1374]
+hlv_unit_input hlv_table table_write_i[1375]
+hlv_unit_input hlv_table table_write_i[1376]
+hlv_unit_input hlv_table table_write_i[1377]
+hlv_unit_input hlv_table table_write_i[1378]
+hlv_unit_input hlv_table table_write_i[1379]
+hlv_unit_input hlv_table table_write_i[1380]
+hlv_unit_input hlv_table table_write_i[1381]
+hlv_unit_input hlv_table table_write_i[1382]
+hlv_unit_input hlv_table table_write_i[1383]
+hlv_unit_input hlv_table table_write_i[1384]
+hlv_unit_input hlv_table table_write_i[1385]
+hlv_unit_input hlv_table table_write_i[1386]
+hlv_unit_input hlv_table table_write_i[1387]
+hlv_unit_input hlv_table table_write_i[1388]
+hlv_unit_input hlv_table table_write_i[1389]
+hlv_unit_input hlv_table table_write_i[1390]
+hlv_unit_input hlv_table table_write_i[1391]
+hlv_unit_input hlv_table table_write_i[1392]
+hlv_unit_input hlv_table table_write_i[1393]
+hlv_unit_input hlv_table table_write_i[1394]
+hlv_unit_input hlv_table table_write_i[1395]
+hlv_unit_input hlv_table table_write_i[1396]
+hlv_unit_input hlv_table table_write_i[1397]
+hlv_unit_input hlv_table table_write_i[1398]
+hlv_unit_input hlv_table table_write_i[1399]
+hlv_unit_input hlv_table table_write_i[1400]
+hlv_unit_input hlv_table table_write_i[1401]
+hlv_unit_input hlv_table table_write_i[1402]
+hlv_unit_input hlv_table table_write_i[1403]
+hlv_unit_input hlv_table table_write_i[1404]
+hlv_unit_input hlv_table table_write_i[1405]
+hlv_unit_input hlv_table table_write_i[1406]
+hlv_unit_input hlv_table table_write_i[1407]
+hlv_unit_input hlv_table table_write_i[1408]
+hlv_unit_input hlv_table table_write_i[1409]
+hlv_unit_input hlv_table table_write_i[1410]
+hlv_unit_input hlv_table table_write_i[1411]
+hlv_unit_input hlv_table table_write_i[1412]
+hlv_unit_input hlv_table table_write_i[1413]
+hlv_unit_input hlv_table table_write_i[1414]
+hlv_unit_input hlv_table table_write_i[1415]
+hlv_unit_input hlv_table table_write_i[1416]
+hlv_unit_input hlv_table table_write_i[1417]
+hlv_unit_input hlv_table table_write_i[1418]
+hlv_unit_input hlv_table table_write_i[1419]
+hlv_unit_input hlv_table table_write_i[1420]
+hlv_unit_input hlv_table table_write_i[1421]
+hlv_unit_input hlv_table table_write_i[1422]
+hlv_unit_input hlv_table table_write_i[1425]
+hlv_unit_input hlv_table table_write_i[1426]
+hlv_unit_input hlv_table table_write_i[1427]
+hlv_unit_input hlv_table table_write_i[1428]
+hlv_unit_input hlv_table table_write_i[1429]
+hlv_unit_input hlv_table table_write_i[1430]
+hlv_unit_input hlv_table table_write_i[1431]
+hlv_unit_input hlv_table table_write_i[1432]
+hlv_unit_input hlv_table table_write_i[1433]
+hlv_unit_input hlv_table table_write_i[1434]
+hlv_unit_input hlv_table table_write_i[1435]
+hlv_unit_input hlv_table table_write_i[1436]
+hlv_unit_input hlv_table table_write_i[1437]
+hlv_unit_input hlv_table table_write_i[1438]
+hlv_unit_input hlv_table table_write_i[1439]
+hlv_unit_input hlv_table table_write_i[1440]
+hlv_unit_input hlv_table table_write_i[1441]
+hlv_unit_input hlv_table table_write_i[1442]
+hlv_unit_input hlv_table table_write_i[1443]
+hlv_unit_input hlv_table table_write_i[1444]
+hlv_unit_input hlv_table table_write_i[1445]
+hlv_unit_input hlv_table table_write_i[1446]
+hlv_unit_input hlv_table table_write_i[1447]
+hlv_unit_input hlv_table table_write_i[1448]
+hlv_unit_input hlv_table table_write_i[1449]
+hlv_unit_input hlv_table table_write_i[1450]
+hlv_unit_input hlv_table table_write_i[1451]
+hlv_unit_input hlv_table table_write_i[1452]
+hlv_unit_input hlv_table table_write_i[1453]
+hlv_unit_input hlv_table table_write_i[1454]
+hlv_unit_input hlv_table table_write_i[1455]
+hlv_unit_input hlv_table table_write_i[1456]
+hlv_unit_input hlv_table table_write_i[1457]
+hlv_unit_input hlv_table table_write_i[1458]
+hlv_unit_input hlv_table table_write_i[1459]
+hlv_unit_input hlv_table table_write_i[1460]
+hlv_unit_input hlv_table table_write_i[1461]
+hlv_unit_input hlv_table table_write_i[1462]
+hlv_unit_input hlv_table table_write_i[1463]
+hlv_unit_input hlv_table table_write_i[1464]
+hlv_unit_input hlv_table table_write_i[1465]
+hlv_unit_input hlv_table table_write_i[1466]
+hlv_unit_input hlv_table table_write_i[1467]
+hlv_unit_input hlv_table table_write_i[1468]
+hlv_unit_input hlv_table table_write_i[1469]
+hlv_unit_input hlv_table table_write_i[1470]
+hlv_unit_input hlv_table table_write_i[1471]
+hlv_unit_input hlv_table table_write_i[1472]
+hlv_unit_input hlv_table table_write_i[1473]
+hlv_unit_input hlv_table table_write_i[1474]
+hlv_unit_input hlv_table table_write_i[1475]
+hlv_unit_input hlv_table table_write_i[1476]
+hlv_unit_input hlv_table table_write_i[1477]
+hlv_unit_input hlv_table table_write_i[1478]
+hlv_unit_input hlv_table table_write_i[1479]
+hlv_unit_input hlv_table table_write_i[1480]
+hlv_unit_input hlv_table table_write_i[1481]
+hlv_unit_input hlv_table table_write_i[1482]
+hlv_unit_input hlv_table table_write_i[1483]
+hlv_unit_input hlv_table table_write_i[1484]
+hlv_unit_input hlv_table table_write_i[1485]
+hlv_unit_input hlv_table table_write_i[1486]
+hlv_unit_input hlv_table table_write_i[1487]
+hlv_unit_input hlv_table table_write_i[1488]
+hlv_unit_input hlv_table table_write_i[1489]
+hlv_unit_input hlv_table table_write_i[1490]
+hlv_unit_input hlv_table table_write_i[1491]
+hlv_unit_input hlv_table table_write_i[1492]
+hlv_unit_input hlv_table table_write_i[1493]
+hlv_unit_input hlv_table table_write_i[1494]
+hlv_unit_input hlv_table table_write_i[1495]
+hlv_unit_input hlv_table table_write_i[1496]
+hlv_unit_input hlv_table table_write_i[1497]
+hlv_unit_input hlv_table table_write_i[1498]
+hlv_unit_input hlv_table table_write_i[1499]
+hlv_unit_input hlv_table table_write_i[1500]
+hlv_unit_input hlv_table table_write_i[1501]
+hlv_unit_input hlv_table table_write_i[1502]
+hlv_unit_input hlv_table table_write_i[1503]
+hlv_unit_input hlv_table table_write_i[1504]
+hlv_unit_input hlv_table table_write_i[1505]
+hlv_unit_input hlv_table table_write_i[1506]
+hlv_unit_input hlv_table table_write_i[1507]
+hlv_unit_input hlv_table table_write_i[1508]
+hlv_unit_input hlv_table table_write_i[1509]
+hlv_unit_input hlv_table table_write_i[1510]
+hlv_unit_input hlv_table table_write_i[1511]
+hlv_unit_input hlv_table table_write_i[1512]
+hlv_unit_input hlv_table table_write_i[1513]
+hlv_unit_input hlv_table table_write_i[1514]
+hlv_unit_input hlv_table table_write_i[1515]
+hlv_unit_input hlv_table table_write_i[1516]
+hlv_unit_input hlv_table table_write_i[1517]
+hlv_unit_input hlv_table table_write_i[1518]
+hlv_unit_input hlv_table table_write_i[1519]
+hlv_unit_input hlv_table table_write_i[1520]
+hlv_unit_input hlv_table table_write_i[1521]
+hlv_unit_input hlv_table table_write_i[1522]
+hlv_unit_input hlv_table table_write_i[1523]
+hlv_unit_input hlv_table table_write_i[1524]
+hlv_unit_input hlv_table table_write_i[1525]
+hlv_unit_input hlv_table table_write_i[1526]
+hlv_unit_input hlv_table table_write_i[1527]
+hlv_unit_input hlv_table table_write_i[1528]
+hlv_unit_input hlv_table table_write_i[1529]
+hlv_unit_input hlv_table table_write_i[1530]
+hlv_unit_input hlv_table table_write_i[1531]
+hlv_unit_input hlv_table table_write_i[1532]
+hlv_unit_input hlv_table table_write_i[1533]
+hlv_unit_input hlv_table table_write_i[1534]
+hlv_unit_input hlv_table table_write_i[1535]
+hlv_unit_input hlv_table table_write_i[1536]
+hlv_unit_input hlv_table table_write_i[1537]
+hlv_unit_input hlv_table table_write_i[1538]
+hlv_unit_input hlv_table table_write_i[1539]
+hlv_unit_input hlv_table table_write_i[1540]
+hlv_unit_input hlv_table table_write_i[1541]
+hlv_unit_input hlv_table table_write_i[1542]
+hlv_unit_input hlv_table table_write_i[1543]
+hlv_unit_input hlv_table table_write_i[1544]
+hlv_unit_input hlv_table table_write_i[1545]
+hlv_unit_input hlv_table table_write_i[1546]
+hlv_unit_input hlv_table table_write_i[1547]
+hlv_unit_input hlv_table table_write_i[1548]
+hlv_unit_input hlv_table table_write_i[1552]
+hlv_unit_input hlv_table table_write_i[1553]
+hlv_unit_input hlv_table table_write_i[1941]
+hlv_unit_input hlv_table table_write_i[1942]
+hlv_unit_input hlv_table table_write_i[1945]
+hlv_unit_input hlv_table table_write_i[1946]
+hlv_unit_input hlv_table table_write_i[1947]
+hlv_unit_input hlv_table table_write_i[1948]
+hlv_unit_input hlv_table table_write_i[1949]
+hlv_unit_input hlv_table table_write_i[1950]
+hlv_unit_input hlv_table table_write_i[1951]
+hlv_unit_input hlv_table table_write_i[1952]
+hlv_unit_input hlv_table table_write_i[1953]
+hlv_unit_input hlv_table table_write_i[1954]
+hlv_unit_input hlv_table table_write_i[1955]
+hlv_unit_input hlv_table table_write_i[1956]
+hlv_unit_input hlv_table table_write_i[1957]
+hlv_unit_input hlv_table table_write_i[1958]
+hlv_unit_input hlv_table table_write_i[1959]
+hlv_unit_input hlv_table table_write_i[1960]
+hlv_unit_input hlv_table table_write_i[1961]
+hlv_unit_input hlv_table table_write_i[1962]
+hlv_unit_input hlv_table table_write_i[1963]
+hlv_unit_input hlv_table table_write_i[1964]
+hlv_unit_input hlv_table table_write_i[1965]
+hlv_unit_input hlv_table table_write_i[1966]
+hlv_unit_input hlv_table table_write_i[1967]
+hlv_unit_input hlv_table table_write_i[1968]
+hlv_unit_input hlv_table table_write_i[1969]
+hlv_unit_input hlv_table table_write_i[1970]
+hlv_unit_input hlv_table table_write_i[1971]
+hlv_unit_input hlv_table table_write_i[1972]
+hlv_unit_input hlv_table table_write_i[1973]
+hlv_unit_input hlv_table table_write_i[1974]
+hlv_unit_input hlv_table table_write_i[1975]
+hlv_unit_input hlv_table table_write_i[1976]
+hlv_unit_input hlv_table table_write_i[1977]
+hlv_unit_input hlv_table table_write_i[1978]
+hlv_unit_input hlv_table table_write_i[1979]
+hlv_unit_input hlv_table table_write_i[1980]
+hlv_unit_input hlv_table table_write_i[1981]
+hlv_unit_input hlv_table table_write_i[1982]
+hlv_unit_input hlv_table table_write_i[1983]
+hlv_unit_input hlv_table table_write_i[1984]
+hlv_unit_input hlv_table table_write_i[1985]
+hlv_unit_input hlv_table table_write_i[1986]
+hlv_unit_input hlv_table table_write_i[1987]
+hlv_unit_input hlv_table table_write_i[1988]
+hlv_unit_input hlv_table table_write_i[1989]
+hlv_unit_input hlv_table table_write_i[1990]
+hlv_unit_input hlv_table table_write_i[1991]
+hlv_unit_input hlv_table table_write_i[1992]
+hlv_unit_input hlv_table table_write_i[1993]
+hlv_unit_input hlv_table table_write_i[1994]
+hlv_unit_input hlv_table table_write_i[1995]
+hlv_unit_input hlv_table table_write_i[1996]
+hlv_unit_input hlv_table table_write_i[1997]
+hlv_unit_input hlv_table table_write_i[1998]
+hlv_unit_input hlv_table table_write_i[1999]
+hlv_unit_input hlv_table table_write_i[2000]
+hlv_unit_input hlv_table table_write_i[2001]
+hlv_unit_input hlv_table table_write_i[2002]
+hlv_unit_input hlv_table table_write_i[2003]
+hlv_unit_input hlv_table table_write_i[2004]
+hlv_unit_input hlv_table table_write_i[2005]
+hlv_unit_input hlv_table table_write_i[2006]
+hlv_unit_input hlv_table table_write_i[2007]
+hlv_unit_input hlv_table table_write_i[2008]
+hlv_unit_input hlv_table table_write_i[2009]
+hlv_unit_input hlv_table table_write_i[2010]
+hlv_unit_input hlv_table table_write_i[2011]
+hlv_unit_input hlv_table table_write_i[2012]
+hlv_unit_input hlv_table table_write_i[2013]
+hlv_unit_input hlv_table table_write_i[2014]
+hlv_unit_input hlv_table table_write_i[2015]
+hlv_unit_input hlv_table table_write_i[2016]
+hlv_unit_input hlv_table table_write_i[2017]
+hlv_unit_input hlv_table table_write_i[2018]
+hlv_unit_input hlv_table table_write_i[2019]
+hlv_unit_input hlv_table table_write_i[2020]
+hlv_unit_input hlv_table table_write_i[2021]
+hlv_unit_input hlv_table table_write_i[2022]
+hlv_unit_input hlv_table table_write_i[2023]
+hlv_unit_input hlv_table table_write_i[2024]
+hlv_unit_input hlv_table table_write_i[2025]
+hlv_unit_input hlv_table table_write_i[2026]
+hlv_unit_input hlv_table table_write_i[2027]
+hlv_unit_input hlv_table table_write_i[2028]
+hlv_unit_input hlv_table table_write_i[2029]
+hlv_unit_input hlv_table table_write_i[2030]
+hlv_unit_input hlv_table table_write_i[2031]
+hlv_unit_input hlv_table table_write_i[2032]
+hlv_unit_input hlv_table table_write_i[2033]
+hlv_unit_input hlv_table table_write_i[2034]
+hlv_unit_input hlv_table table_write_i[2035]
+hlv_unit_input hlv_table table_write_i[2036]
+hlv_unit_input hlv_table table_write_i[2037]
+hlv_unit_input hlv_table table_write_i[2038]
+hlv_unit_input hlv_table table_write_i[2039]
+hlv_unit_input hlv_table table_write_i[2040]
+hlv_unit_input hlv_table table_write_i[2041]
+hlv_unit_input hlv_table table_write_i[2042]
+hlv_unit_input hlv_table table_write_i[2043]
+hlv_unit_input hlv_table table_write_i[2044]
+hlv_unit_input hlv_table table_write_i[2045]
+hlv_unit_input hlv_table table_write_i[2046]
+hlv_unit_input hlv_table table_write_i[2047]
+hlv_unit_input hlv_table table_write_i[2048]
+hlv_unit_input hlv_table table_write_i[2049]
+hlv_unit_input hlv_table table_write_i[2050]
+hlv_unit_input hlv_table table_write_i[2051]
+hlv_unit_input hlv_table table_write_i[2052]
+hlv_unit_input hlv_table table_write_i[2053]
+hlv_unit_input hlv_table table_write_i[2054]
+hlv_unit_input hlv_table table_write_i[2055]
+hlv_unit_input hlv_table table_write_i[2056]
+hlv_unit_input hlv_table table_write_i[2057]
+hlv_unit_input hlv_table table_write_i[2058]
+hlv_unit_input hlv_table table_write_i[2059]
+hlv_unit_input hlv_table table_write_i[2060]
+hlv_unit_input hlv_table table_write_i[2061]
+hlv_unit_input hlv_table table_write_i[2062]
+hlv_unit_input hlv_table table_write_i[2063]
+hlv_unit_input hlv_table table_write_i[2064]
+hlv_unit_input hlv_table table_write_i[2065]
+hlv_unit_input hlv_table table_write_i[2066]
+hlv_unit_input hlv_table table_write_i[2067]
+hlv_unit_input hlv_table table_write_i[2068]
+hlv_unit_input hlv_table table_write_i[2069]
+hlv_unit_input hlv_table table_write_i[2070]
+hlv_unit_input hlv_table table_write_i[2071]
+hlv_unit_input hlv_table table_write_i[2072]
+hlv_unit_input hlv_table table_write_i[2073]
+hlv_unit_input hlv_table table_write_i[2074]
+hlv_unit_input hlv_table table_write_i[2075]
+hlv_unit_input hlv_table table_write_i[2076]
+hlv_unit_input hlv_table table_write_i[2077]
+hlv_unit_input hlv_table table_write_i[2078]
+hlv_unit_input hlv_table table_write_i[2079]
+hlv_unit_input hlv_table table_write_i[2080]
+hlv_unit_input hlv_table table_write_i[2081]
+hlv_unit_input hlv_table table_write_i[2082]
+hlv_unit_input hlv_table table_write_i[2083]
+hlv_unit_input hlv_table table_write_i[2084]
+hlv_unit_input hlv_table table_write_i[2085]
+hlv_unit_input hlv_table table_write_i[2086]
+hlv_unit_input hlv_table table_write_i[2087]
+hlv_unit_input hlv_table table_write_i[2088]
+hlv_unit_input hlv_table table_write_i[2089]
+hlv_unit_input hlv_table table_write_i[2090]
+hlv_unit_input hlv_table table_write_i[2091]
+hlv_unit_input hlv_table table_write_i[2092]
+hlv_unit_input hlv_table table_write_i[2093]
+hlv_unit_input hlv_table table_write_i[2094]
+hlv_unit_input hlv_table table_write_i[2095]
+hlv_unit_input hlv_table table_write_i[2096]
+hlv_unit_input hlv_table table_write_i[2097]
+hlv_unit_input hlv_table table_write_i[2098]
+hlv_unit_input hlv_table table_write_i[2099]
+hlv_unit_input hlv_table table_write_i[2100]
+hlv_unit_input hlv_table table_write_i[2101]
+hlv_unit_input hlv_table table_write_i[2102]
+hlv_unit_input hlv_table table_write_i[2103]
+hlv_unit_input hlv_table table_write_i[2104]
+hlv_unit_input hlv_table table_write_i[2105]
+hlv_unit_input hlv_table table_write_i[2106]
+hlv_unit_input hlv_table table_write_i[2107]
+hlv_unit_input hlv_table table_write_i[2108]
+hlv_unit_input hlv_table table_write_i[2109]
+hlv_unit_input hlv_table table_write_i[2110]
+hlv_unit_input hlv_table table_write_i[2111]
+hlv_unit_input hlv_table table_write_i[2112]
+hlv_unit_input hlv_table table_write_i[2113]
+hlv_unit_input hlv_table table_write_i[2114]
+hlv_unit_input hlv_table table_write_i[2115]
+hlv_unit_input hlv_table table_write_i[2116]
+hlv_unit_input hlv_table table_write_i[2117]
+hlv_unit_input hlv_table table_write_i[2118]
+hlv_unit_input hlv_table table_write_i[2119]
+hlv_unit_input hlv_table table_write_i[2120]
+hlv_unit_input hlv_table table_write_i[2121]
+hlv_unit_input hlv_table table_write_i[2122]
+hlv_unit_input hlv_table table_write_i[2123]
+hlv_unit_input hlv_table table_write_i[2124]
+hlv_unit_input hlv_table table_write_i[2125]
+hlv_unit_input hlv_table table_write_i[2126]
+hlv_unit_input hlv_table table_write_i[2127]
+hlv_unit_input hlv_table table_write_i[2128]
+hlv_unit_input hlv_table table_write_i[2129]
+hlv_unit_input hlv_table table_write_i[2130]
+hlv_unit_input hlv_table table_write_i[2131]
+hlv_unit_input hlv_table table_write_i[2132]
+hlv_unit_input hlv_table table_write_i[2133]
+hlv_unit_input hlv_table table_write_i[2134]
+hlv_unit_input hlv_table table_write_i[2135]
+hlv_unit_input hlv_table table_write_i[2136]
+hlv_unit_input hlv_table table_write_i[2137]
+hlv_unit_input hlv_table table_write_i[2138]
+hlv_unit_input hlv_table table_write_i[2139]
+hlv_unit_input hlv_table table_write_i[2140]
+hlv_unit_input hlv_table table_write_i[2141]
+hlv_unit_input hlv_table table_write_i[2142]
+hlv_unit_input hlv_table table_write_i[2143]
+hlv_unit_input hlv_table table_write_i[2144]
+hlv_unit_input hlv_table table_write_i[2145]
+hlv_unit_input hlv_table table_write_i[2146]
+hlv_unit_input hlv_table table_write_i[2147]
+hlv_unit_input hlv_table table_write_i[2148]
+hlv_unit_input hlv_table table_write_i[2149]
+hlv_unit_input hlv_table table_write_i[2150]
+hlv_unit_input hlv_table table_write_i[2151]
+hlv_unit_input hlv_table table_write_i[2152]
+hlv_unit_input hlv_table table_write_i[2153]
+hlv_unit_input hlv_table table_write_i[2154]
+hlv_unit_input hlv_table table_write_i[2155]
+hlv_unit_input hlv_table table_write_i[2156]
+hlv_unit_input hlv_table table_write_i[2157]
+hlv_unit_input hlv_table table_write_i[2158]
+hlv_unit_input hlv_table table_write_i[2159]
+hlv_unit_input hlv_table table_write_i[2160]
+hlv_unit_input hlv_table table_write_i[2161]
+hlv_unit_input hlv_table table_write_i[2162]
+hlv_unit_input hlv_table table_write_i[2163]
+hlv_unit_input hlv_table table_write_i[2164]
+hlv_unit_input hlv_table table_write_i[2165]
+hlv_unit_input hlv_table table_write_i[2166]
+hlv_unit_input hlv_table table_write_i[2167]
+hlv_unit_input hlv_table table_write_i[2168]
+hlv_unit_input hlv_table table_write_i[2169]
+hlv_unit_input hlv_table table_write_i[2170]
+hlv_unit_input hlv_table table_write_i[2171]
+hlv_unit_input hlv_table table_write_i[2172]
+hlv_unit_input hlv_table table_write_i[2173]
+hlv_unit_input hlv_table table_write_i[2174]
+hlv_unit_input hlv_table table_write_i[2175]
+hlv_unit_input hlv_table table_write_i[2176]
+hlv_unit_input hlv_table table_write_i[2177]
+hlv_unit_input hlv_table table_write_i[2178]
+hlv_unit_input hlv_table table_write_i[2179]
+hlv_unit_input hlv_table table_write_i[2180]
+hlv_unit_input hlv_table table_write_i[2181]
+hlv_unit_input hlv_table table_write_i[2182]
+hlv_unit_input hlv_table table_write_i[2183]
+hlv_unit_input hlv_table table_write_i[2184]
+hlv_unit_input hlv_table table_write_i[2185]
+hlv_unit_input hlv_table table_write_i[2186]
+hlv_unit_input hlv_table table_write_i[2187]
+hlv_unit_input hlv_table table_write_i[2188]
+hlv_unit_input hlv_table table_write_i[2189]
+hlv_unit_input hlv_table table_write_i[2190]
+hlv_unit_input hlv_table table_write_i[2191]
+hlv_unit_input hlv_table table_write_i[2192]
+hlv_unit_input hlv_table table_write_i[2193]
+hlv_unit_input hlv_table table_write_i[2194]
+hlv_unit_input hlv_table table_write_i[2195]
+hlv_unit_input hlv_table table_write_i[2196]
+hlv_unit_input hlv_table table_write_i[2197]
+hlv_unit_input hlv_table table_write_i[2198]
+hlv_unit_input hlv_table table_write_i[2199]
+hlv_unit_input hlv_table table_write_i[2200]
+hlv_unit_input hlv_table table_write_i[2330]
+hlv_unit_input hlv_table table_write_i[2331]
+hlv_unit_input hlv_table table_write_i[2334]
+hlv_unit_input hlv_table table_write_i[2335]
+hlv_unit_input hlv_table table_write_i[2336]
+hlv_unit_input hlv_table table_write_i[2337]
+hlv_unit_input hlv_table table_write_i[2338]
+hlv_unit_input hlv_table table_write_i[2339]
+hlv_unit_input hlv_table table_write_i[2340]
+hlv_unit_input hlv_table table_write_i[2341]
+hlv_unit_input hlv_table table_write_i[2342]
+hlv_unit_input hlv_table table_write_i[2343]
+hlv_unit_input hlv_table table_write_i[2344]
+hlv_unit_input hlv_table table_write_i[2345]
+hlv_unit_input hlv_table table_write_i[2346]
+hlv_unit_input hlv_table table_write_i[2347]
+hlv_unit_input hlv_table table_write_i[2348]
+hlv_unit_input hlv_table table_write_i[2349]
+hlv_unit_input hlv_table table_write_i[2350]
+hlv_unit_input hlv_table table_write_i[2351]
+hlv_unit_input hlv_table table_write_i[2352]
+hlv_unit_input hlv_table table_write_i[2353]
+hlv_unit_input hlv_table table_write_i[2354]
+hlv_unit_input hlv_table table_write_i[2355]
+hlv_unit_input hlv_table table_write_i[2356]
+hlv_unit_input hlv_table table_write_i[2357]
+hlv_unit_input hlv_table table_write_i[2358]
+hlv_unit_input hlv_table table_write_i[2359]
+hlv_unit_input hlv_table table_write_i[2360]
+hlv_unit_input hlv_table table_write_i[2361]
+hlv_unit_input hlv_table table_write_i[2362]
+hlv_unit_input hlv_table table_write_i[2363]
+hlv_unit_input hlv_table table_write_i[2364]
+hlv_unit_input hlv_table table_write_i[2365]
+hlv_unit_input hlv_table table_write_i[2366]
+hlv_unit_input hlv_table table_write_i[2367]
+hlv_unit_input hlv_table table_write_i[2368]
+hlv_unit_input hlv_table table_write_i[2369]
+hlv_unit_input hlv_table table_write_i[2370]
+hlv_unit_input hlv_table table_write_i[2371]
+hlv_unit_input hlv_table table_write_i[2372]
+hlv_unit_input hlv_table table_write_i[2373]
+hlv_unit_input hlv_table table_write_i[2374]
+hlv_unit_input hlv_table table_write_i[2375]
+hlv_unit_input hlv_table table_write_i[2376]
+hlv_unit_input hlv_table table_write_i[2377]
+hlv_unit_input hlv_table table_write_i[2378]
+hlv_unit_input hlv_table table_write_i[2379]
+hlv_unit_input hlv_table table_write_i[2380]
+hlv_unit_input hlv_table table_write_i[2381]
+hlv_unit_input hlv_table table_write_i[2382]
+hlv_unit_input hlv_table table_write_i[2383]
+hlv_unit_input hlv_table table_write_i[2384]
+hlv_unit_input hlv_table table_write_i[2385]
+hlv_unit_input hlv_table table_write_i[2386]
+hlv_unit_input hlv_table table_write_i[2387]
+hlv_unit_input hlv_table table_write_i[2388]
+hlv_unit_input hlv_table table_write_i[2389]
+hlv_unit_input hlv_table table_write_i[2390]
+hlv_unit_input hlv_table table_write_i[2391]
+hlv_unit_input hlv_table table_write_i[2392]
+hlv_unit_input hlv_table table_write_i[2393]
+hlv_unit_input hlv_table table_write_i[2394]
+hlv_unit_input hlv_table table_write_i[2395]
+hlv_unit_input hlv_table table_write_i[2396]
+hlv_unit_input hlv_table table_write_i[2397]
+hlv_unit_input hlv_table table_write_i[2398]
+hlv_unit_input hlv_table table_write_i[2399]
+hlv_unit_input hlv_table table_write_i[2400]
+hlv_unit_input hlv_table table_write_i[2401]
+hlv_unit_input hlv_table table_write_i[2402]
+hlv_unit_input hlv_table table_write_i[2403]
+hlv_unit_input hlv_table table_write_i[2404]
+hlv_unit_input hlv_table table_write_i[2405]
+hlv_unit_input hlv_table table_write_i[2406]
+hlv_unit_input hlv_table table_write_i[2407]
+hlv_unit_input hlv_table table_write_i[2408]
+hlv_unit_input hlv_table table_write_i[2409]
+hlv_unit_input hlv_table table_write_i[2410]
+hlv_unit_input hlv_table table_write_i[2411]
+hlv_unit_input hlv_table table_write_i[2412]
+hlv_unit_input hlv_table table_write_i[2413]
+hlv_unit_input hlv_table table_write_i[2414]
+hlv_unit_input hlv_table table_write_i[2415]
+hlv_unit_input hlv_table table_write_i[2416]
+hlv_unit_input hlv_table table_write_i[2417]
+hlv_unit_input hlv_table table_write_i[2418]
+hlv_unit_input hlv_table table_write_i[2419]
+hlv_unit_input hlv_table table_write_i[2420]
+hlv_unit_input hlv_table table_write_i[2421]
+hlv_unit_input hlv_table table_write_i[2422]
+hlv_unit_input hlv_table table_write_i[2423]
+hlv_unit_input hlv_table table_write_i[2424]
+hlv_unit_input hlv_table table_write_i[2425]
+hlv_unit_input hlv_table table_write_i[2426]
+hlv_unit_input hlv_table table_write_i[2427]
+hlv_unit_input hlv_table table_write_i[2428]
+hlv_unit_input hlv_table table_write_i[2429]
+hlv_unit_input hlv_table table_write_i[2430]
+hlv_unit_input hlv_table table_write_i[2431]
+hlv_unit_input hlv_table table_write_i[2432]
+hlv_unit_input hlv_table table_write_i[2433]
+hlv_unit_input hlv_table table_write_i[2434]
+hlv_unit_input hlv_table table_write_i[2435]
+hlv_unit_input hlv_table table_write_i[2436]
+hlv_unit_input hlv_table table_write_i[2437]
+hlv_unit_input hlv_table table_write_i[2438]
+hlv_unit_input hlv_table table_write_i[2439]
+hlv_unit_input hlv_table table_write_i[2440]
+hlv_unit_input hlv_table table_write_i[2441]
+hlv_unit_input hlv_table table_write_i[2442]
+hlv_unit_input hlv_table table_write_i[2443]
+hlv_unit_input hlv_table table_write_i[2444]
+hlv_unit_input hlv_table table_write_i[2445]
+hlv_unit_input hlv_table table_write_i[2446]
+hlv_unit_input hlv_table table_write_i[2447]
+hlv_unit_input hlv_table table_write_i[2448]
+hlv_unit_input hlv_table table_write_i[2449]
+hlv_unit_input hlv_table table_write_i[2450]
+hlv_unit_input hlv_table table_write_i[2451]
+hlv_unit_input hlv_table table_write_i[2452]
+hlv_unit_input hlv_table table_write_i[2453]
+hlv_unit_input hlv_table table_write_i[2454]
+hlv_unit_input hlv_table table_write_i[2455]
+hlv_unit_input hlv_table table_write_i[2456]
+hlv_unit_input hlv_table table_write_i[2457]
+hlv_unit_input hlv_table table_write_i[2458]
+hlv_unit_input hlv_table table_write_i[2459]
+hlv_unit_input hlv_table table_write_i[2460]
+hlv_unit_input hlv_table table_write_i[2461]
+hlv_unit_input hlv_table table_write_i[2462]
+hlv_unit_input hlv_table table_write_i[2463]
+hlv_unit_input hlv_table table_write_i[2464]
+hlv_unit_input hlv_table table_write_i[2465]
+hlv_unit_input hlv_table table_write_i[2466]
+hlv_unit_input hlv_table table_write_i[2467]
+hlv_unit_input hlv_table table_write_i[2468]
+hlv_unit_input hlv_table table_write_i[2469]
+hlv_unit_input hlv_table table_write_i[2470]
+hlv_unit_input hlv_table table_write_i[2471]
+hlv_unit_input hlv_table table_write_i[2472]
+hlv_unit_input hlv_table table_write_i[2473]
+hlv_unit_input hlv_table table_write_i[2474]
+hlv_unit_input hlv_table table_write_i[2475]
+hlv_unit_input hlv_table table_write_i[2476]
+hlv_unit_input hlv_table table_write_i[2477]
+hlv_unit_input hlv_table table_write_i[2478]
+hlv_unit_input hlv_table table_write_i[2479]
+hlv_unit_input hlv_table table_write_i[2480]
+hlv_unit_input hlv_table table_write_i[2481]
+hlv_unit_input hlv_table table_write_i[2482]
+hlv_unit_input hlv_table table_write_i[2483]
+hlv_unit_input hlv_table table_write_i[2484]
+hlv_unit_input hlv_table table_write_i[2485]
+hlv_unit_input hlv_table table_write_i[2486]
+hlv_unit_input hlv_table table_write_i[2487]
+hlv_unit_input hlv_table table_write_i[2488]
+hlv_unit_input hlv_table table_write_i[2489]
+hlv_unit_input hlv_table table_write_i[2490]
+hlv_unit_input hlv_table table_write_i[2491]
+hlv_unit_input hlv_table table_write_i[2492]
+hlv_unit_input hlv_table table_write_i[2493]
+hlv_unit_input hlv_table table_write_i[2494]
+hlv_unit_input hlv_table table_write_i[2495]
+hlv_unit_input hlv_table table_write_i[2496]
+hlv_unit_input hlv_table table_write_i[2497]
+hlv_unit_input hlv_table table_write_i[2498]
+hlv_unit_input hlv_table table_write_i[2499]
+hlv_unit_input hlv_table table_write_i[2500]
+hlv_unit_input hlv_table table_write_i[2501]
+hlv_unit_input hlv_table table_write_i[2502]
+hlv_unit_input hlv_table table_write_i[2503]
+hlv_unit_input hlv_table table_write_i[2504]
+hlv_unit_input hlv_table table_write_i[2505]
+hlv_unit_input hlv_table table_write_i[2506]
+hlv_unit_input hlv_table table_write_i[2507]
+hlv_unit_input hlv_table table_write_i[2508]
+hlv_unit_input hlv_table table_write_i[2509]
+hlv_unit_input hlv_table table_write_i[2510]
+hlv_unit_input hlv_table table_write_i[2511]
+hlv_unit_input hlv_table table_write_i[2512]
+hlv_unit_input hlv_table table_write_i[2513]
+hlv_unit_input hlv_table table_write_i[2514]
+hlv_unit_input hlv_table table_write_i[2515]
+hlv_unit_input hlv_table table_write_i[2516]
+hlv_unit_input hlv_table table_write_i[2517]
+hlv_unit_input hlv_table table_write_i[2518]
+hlv_unit_input hlv_table table_write_i[2519]
+hlv_unit_input hlv_table table_write_i[2520]
+hlv_unit_input hlv_table table_write_i[2521]
+hlv_unit_input hlv_table table_write_i[2522]
+hlv_unit_input hlv_table table_write_i[2523]
+hlv_unit_input hlv_table table_write_i[2524]
+hlv_unit_input hlv_table table_write_i[2525]
+hlv_unit_input hlv_table table_write_i[2526]
+hlv_unit_input hlv_table table_write_i[2527]
+hlv_unit_input hlv_table table_write_i[2528]
+hlv_unit_input hlv_table table_write_i[2529]
+hlv_unit_input hlv_table table_write_i[2530]
+hlv_unit_input hlv_table table_write_i[2531]
+hlv_unit_input hlv_table table_write_i[2532]
+hlv_unit_input hlv_table table_write_i[2533]
+hlv_unit_input hlv_table table_write_i[2534]
+hlv_unit_input hlv_table table_write_i[2535]
+hlv_unit_input hlv_table table_write_i[2536]
+hlv_unit_input hlv_table table_write_i[2537]
+hlv_unit_input hlv_table table_write_i[2538]
+hlv_unit_input hlv_table table_write_i[2539]
+hlv_unit_input hlv_table table_write_i[2540]
+hlv_unit_input hlv_table table_write_i[2541]
+hlv_unit_input hlv_table table_write_i[2542]
+hlv_unit_input hlv_table table_write_i[2543]
+hlv_unit_input hlv_table table_write_i[2544]
+hlv_unit_input hlv_table table_write_i[2545]
+hlv_unit_input hlv_table table_write_i[2546]
+hlv_unit_input hlv_table table_write_i[2547]
+hlv_unit_input hlv_table table_write_i[2548]
+hlv_unit_input hlv_table table_write_i[2549]
+hlv_unit_input hlv_table table_write_i[2550]
+hlv_unit_input hlv_table table_write_i[2551]
+hlv_unit_input hlv_table table_write_i[2552]
+hlv_unit_input hlv_table table_write_i[2553]
+hlv_unit_input hlv_table table_write_i[2554]
+hlv_unit_input hlv_table table_write_i[2555]
+hlv_unit_input hlv_table table_write_i[2556]
+hlv_unit_input hlv_table table_write_i[2557]
+hlv_unit_input hlv_table table_write_i[2558]
+hlv_unit_input hlv_table table_write_i[2559]
+hlv_unit_input hlv_table table_write_i[2560]
+hlv_unit_input hlv_table table_write_i[2561]
+hlv_unit_input hlv_table table_write_i[2562]
+hlv_unit_input hlv_table table_write_i[2563]
+hlv_unit_input hlv_table table_write_i[2564]
+hlv_unit_input hlv_table table_write_i[2565]
+hlv_unit_input hlv_table table_write_i[2566]
+hlv_unit_input hlv_table table_write_i[2567]
+hlv_unit_input hlv_table table_write_i[2568]
+hlv_unit_input hlv_table table_write_i[2569]
+hlv_unit_input hlv_table table_write_i[2570]
+hlv_unit_input hlv_table table_write_i[2571]
+hlv_unit_input hlv_table table_write_i[2572]
+hlv_unit_input hlv_table table_write_i[2573]
+hlv_unit_input hlv_table table_write_i[2574]
+hlv_unit_input hlv_table table_write_i[2575]
+hlv_unit_input hlv_table table_write_i[2576]
+hlv_unit_input hlv_table table_write_i[2577]
+hlv_unit_input hlv_table table_write_i[2578]
+hlv_unit_input hlv_table table_write_i[2579]
+hlv_unit_input hlv_table table_write_i[2580]
+hlv_unit_input hlv_table table_write_i[2581]
+hlv_unit_input hlv_table table_write_i[2582]
+hlv_unit_input hlv_table table_write_i[2583]
+hlv_unit_input hlv_table table_write_i[2584]
+hlv_unit_input hlv_table table_write_i[2585]
+hlv_unit_input hlv_table table_write_i[2586]
+hlv_unit_input hlv_table table_write_i[2587]
+hlv_unit_input hlv_table table_write_i[2588]
+hlv_unit_input hlv_table table_write_i[2589]
+hlv_unit_input hlv_table table_write_i[2592]
+hlv_unit_input hlv_table table_write_i[2593]
+hlv_unit_input hlv_table table_write_i[2594]
+hlv_unit_input hlv_table table_write_i[2595]
+hlv_unit_input hlv_table table_write_i[2596]
+hlv_unit_input hlv_table table_write_i[2597]
+hlv_unit_input hlv_table table_write_i[2598]
+hlv_unit_input hlv_table table_write_i[2599]
+hlv_unit_input hlv_table table_write_i[2600]
+hlv_unit_input hlv_table table_write_i[2601]
+hlv_unit_input hlv_table table_write_i[2602]
+hlv_unit_input hlv_table table_write_i[2603]
+hlv_unit_input hlv_table table_write_i[2604]
+hlv_unit_input hlv_table table_write_i[2605]
+hlv_unit_input hlv_table table_write_i[2606]
+hlv_unit_input hlv_table table_write_i[2607]
+hlv_unit_input hlv_table table_write_i[2608]
+hlv_unit_input hlv_table table_write_i[2609]
+hlv_unit_input hlv_table table_write_i[2610]
+hlv_unit_input hlv_table table_write_i[2611]
+hlv_unit_input hlv_table table_write_i[2612]
+hlv_unit_input hlv_table table_write_i[2613]
+hlv_unit_input hlv_table table_write_i[2614]
+hlv_unit_input hlv_table table_write_i[2615]
+hlv_unit_input hlv_table table_write_i[2616]
+hlv_unit_input hlv_table table_write_i[2617]
+hlv_unit_input hlv_table table_write_i[2618]
+hlv_unit_input hlv_table table_write_i[2619]
+hlv_unit_input hlv_table table_write_i[2620]
+hlv_unit_input hlv_table table_write_i[2621]
+hlv_unit_input hlv_table table_write_i[2622]
+hlv_unit_input hlv_table table_write_i[2623]
+hlv_unit_input hlv_table table_write_i[2624]
+hlv_unit_input hlv_table table_write_i[2625]
+hlv_unit_input hlv_table table_write_i[2626]
+hlv_unit_input hlv_table table_write_i[2627]
+hlv_unit_input hlv_table table_write_i[2628]
+hlv_unit_input hlv_table table_write_i[2629]
+hlv_unit_input hlv_table table_write_i[2630]
+hlv_unit_input hlv_table table_write_i[2631]
+hlv_unit_input hlv_table table_write_i[2632]
+hlv_unit_input hlv_table table_write_i[2633]
+hlv_unit_input hlv_table table_write_i[2634]
+hlv_unit_input hlv_table table_write_i[2635]
+hlv_unit_input hlv_table table_write_i[2636]
+hlv_unit_input hlv_table table_write_i[2637]
+hlv_unit_input hlv_table table_write_i[2638]
+hlv_unit_input hlv_table table_write_i[2639]
+hlv_unit_input hlv_table table_write_i[2640]
+hlv_unit_input hlv_table table_write_i[2641]
+hlv_unit_input hlv_table table_write_i[2642]
+hlv_unit_input hlv_table table_write_i[2643]
+hlv_unit_input hlv_table table_write_i[2644]
+hlv_unit_input hlv_table table_write_i[2645]
+hlv_unit_input hlv_table table_write_i[2646]
+hlv_unit_input hlv_table table_write_i[2647]
+hlv_unit_input hlv_table table_write_i[2648]
+hlv_unit_input hlv_table table_write_i[2649]
+hlv_unit_input hlv_table table_write_i[2650]
+hlv_unit_input hlv_table table_write_i[2651]
+hlv_unit_input hlv_table table_write_i[2652]
+hlv_unit_input hlv_table table_write_i[2653]
+hlv_unit_input hlv_table table_write_i[2654]
+hlv_unit_input hlv_table table_write_i[2655]
+hlv_unit_input hlv_table table_write_i[2656]
+hlv_unit_input hlv_table table_write_i[2657]
+hlv_unit_input hlv_table table_write_i[2658]
+hlv_unit_input hlv_table table_write_i[2659]
+hlv_unit_input hlv_table table_write_i[2660]
+hlv_unit_input hlv_table table_write_i[2661]
+hlv_unit_input hlv_table table_write_i[2662]
+hlv_unit_input hlv_table table_write_i[2663]
+hlv_unit_input hlv_table table_write_i[2664]
+hlv_unit_input hlv_table table_write_i[2665]
+hlv_unit_input hlv_table table_write_i[2666]
+hlv_unit_input hlv_table table_write_i[2667]
+hlv_unit_input hlv_table table_write_i[2668]
+hlv_unit_input hlv_table table_write_i[2669]
+hlv_unit_input hlv_table table_write_i[2670]
+hlv_unit_input hlv_table table_write_i[2671]
+hlv_unit_input hlv_table table_write_i[2672]
+hlv_unit_input hlv_table table_write_i[2673]
+hlv_unit_input hlv_table table_write_i[2674]
+hlv_unit_input hlv_table table_write_i[2675]
+hlv_unit_input hlv_table table_write_i[2676]
+hlv_unit_input hlv_table table_write_i[2677]
+hlv_unit_input hlv_table table_write_i[2678]
+hlv_unit_input hlv_table table_write_i[2679]
+hlv_unit_input hlv_table table_write_i[2680]
+hlv_unit_input hlv_table table_write_i[2681]
+hlv_unit_input hlv_table table_write_i[2682]
+hlv_unit_input hlv_table table_write_i[2683]
+hlv_unit_input hlv_table table_write_i[2684]
+hlv_unit_input hlv_table table_write_i[2685]
+hlv_unit_input hlv_table table_write_i[2686]
+hlv_unit_input hlv_table table_write_i[2687]
+hlv_unit_input hlv_table table_write_i[2688]
+hlv_unit_input hlv_table table_write_i[2689]
+hlv_unit_input hlv_table table_write_i[2690]
+hlv_unit_input hlv_table table_write_i[2691]
+hlv_unit_input hlv_table table_write_i[2692]
+hlv_unit_input hlv_table table_write_i[2693]
+hlv_unit_input hlv_table table_write_i[2694]
+hlv_unit_input hlv_table table_write_i[2695]
+hlv_unit_input hlv_table table_write_i[2696]
+hlv_unit_input hlv_table table_write_i[2697]
+hlv_unit_input hlv_table table_write_i[2698]
+hlv_unit_input hlv_table table_write_i[2699]
+hlv_unit_input hlv_table table_write_i[2700]
+hlv_unit_input hlv_table table_write_i[2701]
+hlv_unit_input hlv_table table_write_i[2702]
+hlv_unit_input hlv_table table_write_i[2703]
+hlv_unit_input hlv_table table_write_i[2704]
+hlv_unit_input hlv_table table_write_i[2705]
+hlv_unit_input hlv_table table_write_i[2706]
+hlv_unit_input hlv_table table_write_i[2707]
+hlv_unit_input hlv_table table_write_i[2708]
+hlv_unit_input hlv_table table_write_i[2709]
+hlv_unit_input hlv_table table_write_i[2710]
+hlv_unit_input hlv_table table_write_i[2711]
+hlv_unit_input hlv_table table_write_i[2712]
+hlv_unit_input hlv_table table_write_i[2713]
+hlv_unit_input hlv_table table_write_i[2714]
+hlv_unit_input hlv_table table_write_i[2715]
+hlv_unit_input hlv_table table_write_i[2719]
+hlv_unit_input hlv_table table_write_i[2720]
+hlv_unit_input hlv_table table_write_i[2723]
+hlv_unit_input hlv_table table_write_i[2724]
+hlv_unit_input hlv_table table_write_i[2725]
+hlv_unit_input hlv_table table_write_i[2726]
+hlv_unit_input hlv_table table_write_i[2727]
+hlv_unit_input hlv_table table_write_i[2728]
+hlv_unit_input hlv_table table_write_i[2729]
+hlv_unit_input hlv_table table_write_i[2730]
+hlv_unit_input hlv_table table_write_i[2731]
+hlv_unit_input hlv_table table_write_i[2732]
+hlv_unit_input hlv_table table_write_i[2733]
+hlv_unit_input hlv_table table_write_i[2734]
+hlv_unit_input hlv_table table_write_i[2735]
+hlv_unit_input hlv_table table_write_i[2736]
+hlv_unit_input hlv_table table_write_i[2737]
+hlv_unit_input hlv_table table_write_i[2738]
+hlv_unit_input hlv_table table_write_i[2739]
+hlv_unit_input hlv_table table_write_i[2740]
+hlv_unit_input hlv_table table_write_i[2741]
+hlv_unit_input hlv_table table_write_i[2742]
+hlv_unit_input hlv_table table_write_i[2743]
+hlv_unit_input hlv_table table_write_i[2744]
+hlv_unit_input hlv_table table_write_i[2745]
+hlv_unit_input hlv_table table_write_i[2746]
+hlv_unit_input hlv_table table_write_i[2747]
+hlv_unit_input hlv_table table_write_i[2748]
+hlv_unit_input hlv_table table_write_i[2749]
+hlv_unit_input hlv_table table_write_i[2750]
+hlv_unit_input hlv_table table_write_i[2751]
+hlv_unit_input hlv_table table_write_i[2752]
+hlv_unit_input hlv_table table_write_i[2753]
+hlv_unit_input hlv_table table_write_i[2754]
+hlv_unit_input hlv_table table_write_i[2755]
+hlv_unit_input hlv_table table_write_i[2756]
+hlv_unit_input hlv_table table_write_i[2757]
+hlv_unit_input hlv_table table_write_i[2758]
+hlv_unit_input hlv_table table_write_i[2759]
+hlv_unit_input hlv_table table_write_i[2760]
+hlv_unit_input hlv_table table_write_i[2761]
+hlv_unit_input hlv_table table_write_i[2762]
+hlv_unit_input hlv_table table_write_i[2763]
+hlv_unit_input hlv_table table_write_i[2764]
+hlv_unit_input hlv_table table_write_i[2765]
+hlv_unit_input hlv_table table_write_i[2766]
+hlv_unit_input hlv_table table_write_i[2767]
+hlv_unit_input hlv_table table_write_i[2768]
+hlv_unit_input hlv_table table_write_i[2769]
+hlv_unit_input hlv_table table_write_i[2770]
+hlv_unit_input hlv_table table_write_i[2771]
+hlv_unit_input hlv_table table_write_i[2772]
+hlv_unit_input hlv_table table_write_i[2773]
+hlv_unit_input hlv_table table_write_i[2774]
+hlv_unit_input hlv_table table_write_i[2775]
+hlv_unit_input hlv_table table_write_i[2776]
+hlv_unit_input hlv_table table_write_i[2777]
+hlv_unit_input hlv_table table_write_i[2778]
+hlv_unit_input hlv_table table_write_i[2779]
+hlv_unit_input hlv_table table_write_i[2780]
+hlv_unit_input hlv_table table_write_i[2781]
+hlv_unit_input hlv_table table_write_i[2782]
+hlv_unit_input hlv_table table_write_i[2783]
+hlv_unit_input hlv_table table_write_i[2784]
+hlv_unit_input hlv_table table_write_i[2785]
+hlv_unit_input hlv_table table_write_i[2786]
+hlv_unit_input hlv_table table_write_i[2787]
+hlv_unit_input hlv_table table_write_i[2788]
+hlv_unit_input hlv_table table_write_i[2789]
+hlv_unit_input hlv_table table_write_i[2790]
+hlv_unit_input hlv_table table_write_i[2791]
+hlv_unit_input hlv_table table_write_i[2792]
+hlv_unit_input hlv_table table_write_i[2793]
+hlv_unit_input hlv_table table_write_i[2794]
+hlv_unit_input hlv_table table_write_i[2795]
+hlv_unit_input hlv_table table_write_i[2796]
+hlv_unit_input hlv_table table_write_i[2797]
+hlv_unit_input hlv_table table_write_i[2798]
+hlv_unit_input hlv_table table_write_i[2799]
+hlv_unit_input hlv_table table_write_i[2800]
+hlv_unit_input hlv_table table_write_i[2801]
+hlv_unit_input hlv_table table_write_i[2802]
+hlv_unit_input hlv_table table_write_i[2803]
+hlv_unit_input hlv_table table_write_i[2804]
+hlv_unit_input hlv_table table_write_i[2805]
+hlv_unit_input hlv_table table_write_i[2806]
+hlv_unit_input hlv_table table_write_i[2807]
+hlv_unit_input hlv_table table_write_i[2808]
+hlv_unit_input hlv_table table_write_i[2809]
+hlv_unit_input hlv_table table_write_i[2810]
+hlv_unit_input hlv_table table_write_i[2811]
+hlv_unit_input hlv_table table_write_i[2812]
+hlv_unit_input hlv_table table_write_i[2813]
+hlv_unit_input hlv_table table_write_i[2814]
+hlv_unit_input hlv_table table_write_i[2815]
+hlv_unit_input hlv_table table_write_i[2816]
+hlv_unit_input hlv_table table_write_i[2817]
+hlv_unit_input hlv_table table_write_i[2818]
+hlv_unit_input hlv_table table_write_i[2819]
+hlv_unit_input hlv_table table_write_i[2820]
+hlv_unit_input hlv_table table_write_i[2821]
+hlv_unit_input hlv_table table_write_i[2822]
+hlv_unit_input hlv_table table_write_i[2823]
+hlv_unit_input hlv_table table_write_i[2824]
+hlv_unit_input hlv_table table_write_i[2825]
+hlv_unit_input hlv_table table_write_i[2826]
+hlv_unit_input hlv_table table_write_i[2827]
+hlv_unit_input hlv_table table_write_i[2828]
+hlv_unit_input hlv_table table_write_i[2829]
+hlv_unit_input hlv_table table_write_i[2830]
+hlv_unit_input hlv_table table_write_i[2831]
+hlv_unit_input hlv_table table_write_i[2832]
+hlv_unit_input hlv_table table_write_i[2833]
+hlv_unit_input hlv_table table_write_i[2834]
+hlv_unit_input hlv_table table_write_i[2835]
+hlv_unit_input hlv_table table_write_i[2836]
+hlv_unit_input hlv_table table_write_i[2837]
+hlv_unit_input hlv_table table_write_i[2838]
+hlv_unit_input hlv_table table_write_i[2839]
+hlv_unit_input hlv_table table_write_i[2840]
+hlv_unit_input hlv_table table_write_i[2841]
+hlv_unit_input hlv_table table_write_i[2842]
+hlv_unit_input hlv_table table_write_i[2843]
+hlv_unit_input hlv_table table_write_i[2844]
+hlv_unit_input hlv_table table_write_i[2845]
+hlv_unit_input hlv_table table_write_i[2846]
+hlv_unit_input hlv_table table_write_i[2847]
+hlv_unit_input hlv_table table_write_i[2848]
+hlv_unit_input hlv_table table_write_i[2849]
+hlv_unit_input hlv_table table_write_i[2850]
+hlv_unit_input hlv_table table_write_i[2851]
+hlv_unit_input hlv_table table_write_i[2852]
+hlv_unit_input hlv_table table_write_i[2853]
+hlv_unit_input hlv_table table_write_i[2854]
+hlv_unit_input hlv_table table_write_i[2855]
+hlv_unit_input hlv_table table_write_i[2856]
+hlv_unit_input hlv_table table_write_i[2857]
+hlv_unit_input hlv_table table_write_i[2858]
+hlv_unit_input hlv_table table_write_i[2859]
+hlv_unit_input hlv_table table_write_i[2860]
+hlv_unit_input hlv_table table_write_i[2861]
+hlv_unit_input hlv_table table_write_i[2862]
+hlv_unit_input hlv_table table_write_i[2863]
+hlv_unit_input hlv_table table_write_i[2864]
+hlv_unit_input hlv_table table_write_i[2865]
+hlv_unit_input hlv_table table_write_i[2866]
+hlv_unit_input hlv_table table_write_i[2867]
+hlv_unit_input hlv_table table_write_i[2868]
+hlv_unit_input hlv_table table_write_i[2869]
+hlv_unit_input hlv_table table_write_i[2870]
+hlv_unit_input hlv_table table_write_i[2871]
+hlv_unit_input hlv_table table_write_i[2872]
+hlv_unit_input hlv_table table_write_i[2873]
+hlv_unit_input hlv_table table_write_i[2874]
+hlv_unit_input hlv_table table_write_i[2875]
+hlv_unit_input hlv_table table_write_i[2876]
+hlv_unit_input hlv_table table_write_i[2877]
+hlv_unit_input hlv_table table_write_i[2878]
+hlv_unit_input hlv_table table_write_i[2879]
+hlv_unit_input hlv_table table_write_i[2880]
+hlv_unit_input hlv_table table_write_i[2881]
+hlv_unit_input hlv_table table_write_i[2882]
+hlv_unit_input hlv_table table_write_i[2883]
+hlv_unit_input hlv_table table_write_i[2884]
+hlv_unit_input hlv_table table_write_i[2885]
+hlv_unit_input hlv_table table_write_i[2886]
+hlv_unit_input hlv_table table_write_i[2887]
+hlv_unit_input hlv_table table_write_i[2888]
+hlv_unit_input hlv_table table_write_i[2889]
+hlv_unit_input hlv_table table_write_i[2890]
+hlv_unit_input hlv_table table_write_i[2891]
+hlv_unit_input hlv_table table_write_i[2892]
+hlv_unit_input hlv_table table_write_i[2893]
+hlv_unit_input hlv_table table_write_i[2894]
+hlv_unit_input hlv_table table_write_i[2895]
+hlv_unit_input hlv_table table_write_i[2896]
+hlv_unit_input hlv_table table_write_i[2897]
+hlv_unit_input hlv_table table_write_i[2898]
+hlv_unit_input hlv_table table_write_i[2899]
+hlv_unit_input hlv_table table_write_i[2900]
+hlv_unit_input hlv_table table_write_i[2901]
+hlv_unit_input hlv_table table_write_i[2902]
+hlv_unit_input hlv_table table_write_i[2903]
+hlv_unit_input hlv_table table_write_i[2904]
+hlv_unit_input hlv_table table_write_i[2905]
+hlv_unit_input hlv_table table_write_i[2906]
+hlv_unit_input hlv_table table_write_i[2907]
+hlv_unit_input hlv_table table_write_i[2908]
+hlv_unit_input hlv_table table_write_i[2909]
+hlv_unit_input hlv_table table_write_i[2910]
+hlv_unit_input hlv_table table_write_i[2911]
+hlv_unit_input hlv_table table_write_i[2912]
+hlv_unit_input hlv_table table_write_i[2913]
+hlv_unit_input hlv_table table_write_i[2914]
+hlv_unit_input hlv_table table_write_i[2915]
+hlv_unit_input hlv_table table_write_i[2916]
+hlv_unit_input hlv_table table_write_i[2917]
+hlv_unit_input hlv_table table_write_i[2918]
+hlv_unit_input hlv_table table_write_i[2919]
+hlv_unit_input hlv_table table_write_i[2920]
+hlv_unit_input hlv_table table_write_i[2921]
+hlv_unit_input hlv_table table_write_i[2922]
+hlv_unit_input hlv_table table_write_i[2923]
+hlv_unit_input hlv_table table_write_i[2924]
+hlv_unit_input hlv_table table_write_i[2925]
+hlv_unit_input hlv_table table_write_i[2926]
+hlv_unit_input hlv_table table_write_i[2927]
+hlv_unit_input hlv_table table_write_i[2928]
+hlv_unit_input hlv_table table_write_i[2929]
+hlv_unit_input hlv_table table_write_i[2930]
+hlv_unit_input hlv_table table_write_i[2931]
+hlv_unit_input hlv_table table_write_i[2932]
+hlv_unit_input hlv_table table_write_i[2933]
+hlv_unit_input hlv_table table_write_i[2934]
+hlv_unit_input hlv_table table_write_i[2935]
+hlv_unit_input hlv_table table_write_i[2936]
+hlv_unit_input hlv_table table_write_i[2937]
+hlv_unit_input hlv_table table_write_i[2938]
+hlv_unit_input hlv_table table_write_i[2939]
+hlv_unit_input hlv_table table_write_i[2940]
+hlv_unit_input hlv_table table_write_i[2941]
+hlv_unit_input hlv_table table_write_i[2942]
+hlv_unit_input hlv_table table_write_i[2943]
+hlv_unit_input hlv_table table_write_i[2944]
+hlv_unit_input hlv_table table_write_i[2945]
+hlv_unit_input hlv_table table_write_i[2946]
+hlv_unit_input hlv_table table_write_i[2947]
+hlv_unit_input hlv_table table_write_i[2948]
+hlv_unit_input hlv_table table_write_i[2949]
+hlv_unit_input hlv_table table_write_i[2950]
+hlv_unit_input hlv_table table_write_i[2951]
+hlv_unit_input hlv_table table_write_i[2952]
+hlv_unit_input hlv_table table_write_i[2953]
+hlv_unit_input hlv_table table_write_i[2954]
+hlv_unit_input hlv_table table_write_i[2955]
+hlv_unit_input hlv_table table_write_i[2956]
+hlv_unit_input hlv_table table_write_i[2957]
+hlv_unit_input hlv_table table_write_i[2958]
+hlv_unit_input hlv_table table_write_i[2959]
+hlv_unit_input hlv_table table_write_i[2960]
+hlv_unit_input hlv_table table_write_i[2961]
+hlv_unit_input hlv_table table_write_i[2962]
+hlv_unit_input hlv_table table_write_i[2963]
+hlv_unit_input hlv_table table_write_i[2964]
+hlv_unit_input hlv_table table_write_i[2965]
+hlv_unit_input hlv_table table_write_i[2966]
+hlv_unit_input hlv_table table_write_i[2967]
+hlv_unit_input hlv_table table_write_i[2968]
+hlv_unit_input hlv_table table_write_i[2969]
+hlv_unit_input hlv_table table_write_i[2970]
+hlv_unit_input hlv_table table_write_i[2971]
+hlv_unit_input hlv_table table_write_i[2972]
+hlv_unit_input hlv_table table_write_i[2973]
+hlv_unit_input hlv_table table_write_i[2974]
+hlv_unit_input hlv_table table_write_i[2975]
+hlv_unit_input hlv_table table_write_i[2976]
+hlv_unit_input hlv_table table_write_i[2977]
+hlv_unit_input hlv_table table_write_i[2978]
+hlv_unit_input hlv_table table_write_i[2981]
+hlv_unit_input hlv_table table_write_i[2982]
+hlv_unit_input hlv_table table_write_i[2983]
+hlv_unit_input hlv_table table_write_i[2984]
+hlv_unit_input hlv_table table_write_i[2985]
+hlv_unit_input hlv_table table_write_i[2986]
+hlv_unit_input hlv_table table_write_i[2987]
+hlv_unit_input hlv_table table_write_i[2988]
+hlv_unit_input hlv_table table_write_i[2989]
+hlv_unit_input hlv_table table_write_i[2990]
+hlv_unit_input hlv_table table_write_i[2991]
+hlv_unit_input hlv_table table_write_i[2992]
+hlv_unit_input hlv_table table_write_i[2993]
+hlv_unit_input hlv_table table_write_i[2994]
+hlv_unit_input hlv_table table_write_i[2995]
+hlv_unit_input hlv_table table_write_i[2996]
+hlv_unit_input hlv_table table_write_i[2997]
+hlv_unit_input hlv_table table_write_i[2998]
+hlv_unit_input hlv_table table_write_i[2999]
+hlv_unit_input hlv_table table_write_i[3000]
+hlv_unit_input hlv_table table_write_i[3001]
+hlv_unit_input hlv_table table_write_i[3002]
+hlv_unit_input hlv_table table_write_i[3003]
+hlv_unit_input hlv_table table_write_i[3004]
+hlv_unit_input hlv_table table_write_i[3005]
+hlv_unit_input hlv_table table_write_i[3006]
+hlv_unit_input hlv_table table_write_i[3007]
+hlv_unit_input hlv_table table_write_i[3008]
+hlv_unit_input hlv_table table_write_i[3009]
+hlv_unit_input hlv_table table_write_i[3010]
+hlv_unit_input hlv_table table_write_i[3011]
+hlv_unit_input hlv_table table_write_i[3012]
+hlv_unit_input hlv_table table_write_i[3013]
+hlv_unit_input hlv_table table_write_i[3014]
+hlv_unit_input hlv_table table_write_i[3015]
+hlv_unit_input hlv_table table_write_i[3016]
+hlv_unit_input hlv_table table_write_i[3017]
+hlv_unit_input hlv_table table_write_i[3018]
+hlv_unit_input hlv_table table_write_i[3019]
+hlv_unit_input hlv_table table_write_i[3020]
+hlv_unit_input hlv_table table_write_i[3021]
+hlv_unit_input hlv_table table_write_i[3022]
+hlv_unit_input hlv_table table_write_i[3023]
+hlv_unit_input hlv_table table_write_i[3024]
+hlv_unit_input hlv_table table_write_i[3025]
+hlv_unit_input hlv_table table_write_i[3026]
+hlv_unit_input hlv_table table_write_i[3027]
+hlv_unit_input hlv_table table_write_i[3028]
+hlv_unit_input hlv_table table_write_i[3029]
+hlv_unit_input hlv_table table_write_i[3030]
+hlv_unit_input hlv_table table_write_i[3031]
+hlv_unit_input hlv_table table_write_i[3032]
+hlv_unit_input hlv_table table_write_i[3033]
+hlv_unit_input hlv_table table_write_i[3034]
+hlv_unit_input hlv_table table_write_i[3035]
+hlv_unit_input hlv_table table_write_i[3036]
+hlv_unit_input hlv_table table_write_i[3037]
+hlv_unit_input hlv_table table_write_i[3038]
+hlv_unit_input hlv_table table_write_i[3039]
+hlv_unit_input hlv_table table_write_i[3040]
+hlv_unit_input hlv_table table_write_i[3041]
+hlv_unit_input hlv_table table_write_i[3042]
+hlv_unit_input hlv_table table_write_i[3043]
+hlv_unit_input hlv_table table_write_i[3044]
+hlv_unit_input hlv_table table_write_i[3045]
+hlv_unit_input hlv_table table_write_i[3046]
+hlv_unit_input hlv_table table_write_i[3047]
+hlv_unit_input hlv_table table_write_i[3048]
+hlv_unit_input hlv_table table_write_i[3049]
+hlv_unit_input hlv_table table_write_i[3050]
+hlv_unit_input hlv_table table_write_i[3051]
+hlv_unit_input hlv_table table_write_i[3052]
+hlv_unit_input hlv_table table_write_i[3053]
+hlv_unit_input hlv_table table_write_i[3054]
+hlv_unit_input hlv_table table_write_i[3055]
+hlv_unit_input hlv_table table_write_i[3056]
+hlv_unit_input hlv_table table_write_i[3057]
+hlv_unit_input hlv_table table_write_i[3058]
+hlv_unit_input hlv_table table_write_i[3059]
+hlv_unit_input hlv_table table_write_i[3060]
+hlv_unit_input hlv_table table_write_i[3061]
+hlv_unit_input hlv_table table_write_i[3062]
+hlv_unit_input hlv_table table_write_i[3063]
+hlv_unit_input hlv_table table_write_i[3064]
+hlv_unit_input hlv_table table_write_i[3065]
+hlv_unit_input hlv_table table_write_i[3066]
+hlv_unit_input hlv_table table_write_i[3067]
+hlv_unit_input hlv_table table_write_i[3068]
+hlv_unit_input hlv_table table_write_i[3069]
+hlv_unit_input hlv_table table_write_i[3070]
+hlv_unit_input hlv_table table_write_i[3071]
+hlv_unit_input hlv_table table_write_i[3072]
+hlv_unit_input hlv_table table_write_i[3073]
+hlv_unit_input hlv_table table_write_i[3074]
+hlv_unit_input hlv_table table_write_i[3075]
+hlv_unit_input hlv_table table_write_i[3076]
+hlv_unit_input hlv_table table_write_i[3077]
+hlv_unit_input hlv_table table_write_i[3078]
+hlv_unit_input hlv_table table_write_i[3079]
+hlv_unit_input hlv_table table_write_i[3080]
+hlv_unit_input hlv_table table_write_i[3081]
+hlv_unit_input hlv_table table_write_i[3082]
+hlv_unit_input hlv_table table_write_i[3083]
+hlv_unit_input hlv_table table_write_i[3084]
+hlv_unit_input hlv_table table_write_i[3085]
+hlv_unit_input hlv_table table_write_i[3086]
+hlv_unit_input hlv_table table_write_i[3087]
+hlv_unit_input hlv_table table_write_i[3088]
+hlv_unit_input hlv_table table_write_i[3089]
+hlv_unit_input hlv_table table_write_i[3090]
+hlv_unit_input hlv_table table_write_i[3091]
+hlv_unit_input hlv_table table_write_i[3092]
+hlv_unit_input hlv_table table_write_i[3093]
+hlv_unit_input hlv_table table_write_i[3094]
+hlv_unit_input hlv_table table_write_i[3095]
+hlv_unit_input hlv_table table_write_i[3096]
+hlv_unit_input hlv_table table_write_i[3097]
+hlv_unit_input hlv_table table_write_i[3098]
+hlv_unit_input hlv_table table_write_i[3099]
+hlv_unit_input hlv_table table_write_i[3100]
+hlv_unit_input hlv_table table_write_i[3101]
+hlv_unit_input hlv_table table_write_i[3102]
+hlv_unit_input hlv_table table_write_i[3103]
+hlv_unit_input hlv_table table_write_i[3104]
+hlv_unit_input hlv_table table_write_i[3108]
+hlv_unit_input hlv_table table_write_i[3109]
 hlv_unit_output hlv_table value_rd_data_o
-hlv_unit_input hlv_table value_rd_en_i
-hlv_unit_input hlv_table value_rd_row_i
 hlv_unit_output hlv_train_lane allocation_o
 hlv_unit_output hlv_train_lane cancel_o
 hlv_unit_input hlv_train_lane counter_rd_data_i
-hlv_unit_output hlv_train_lane counter_rd_en_o
-hlv_unit_output hlv_train_lane counter_rd_row_o
-hlv_unit_output hlv_train_lane counter_write_o
 hlv_unit_input hlv_train_lane flags_i
 hlv_unit_output hlv_train_lane flags_set_o
 hlv_unit_output hlv_train_lane follow_o
-hlv_unit_input hlv_train_lane issue_i
 hlv_unit_output hlv_train_lane landed_meta_o
 hlv_unit_output hlv_train_lane landing_forward_o
-hlv_unit_output hlv_train_lane landing_meta_o
-hlv_unit_output hlv_train_lane landing_value_o
+hlv_unit_output hlv_train_lane landing_meta_o[253]
+hlv_unit_output hlv_train_lane landing_meta_o[254]
+hlv_unit_output hlv_train_lane landing_meta_o[255]
+hlv_unit_output hlv_train_lane landing_meta_o[256]
+hlv_unit_output hlv_train_lane landing_meta_o[257]
+hlv_unit_output hlv_train_lane landing_meta_o[258]
+hlv_unit_output hlv_train_lane landing_meta_o[259]
+hlv_unit_output hlv_train_lane landing_value_o[256]
+hlv_unit_output hlv_train_lane landing_value_o[259]
+hlv_unit_output hlv_train_lane landing_value_o[260]
+hlv_unit_output hlv_train_lane landing_value_o[261]
+hlv_unit_output hlv_train_lane landing_value_o[262]
+hlv_unit_output hlv_train_lane landing_value_o[263]
+hlv_unit_output hlv_train_lane landing_value_o[264]
+hlv_unit_output hlv_train_lane landing_value_o[265]
 hlv_unit_output hlv_train_lane line_change_o
 hlv_unit_output hlv_train_lane lookup_line_o
 hlv_unit_output hlv_train_lane lookup_meta_en_o
@@ -19506,220 +22148,22 @@ hlv_unit_input hlv_train_lane op_i
 hlv_unit_input hlv_train_lane pending_i
 hlv_unit_output hlv_train_lane pending_o
 hlv_unit_output hlv_train_lane refusal_o
-hlv_unit_input hlv_train_lane ride_i
 hlv_unit_output hlv_train_lane stale_o
 hlv_unit_input hlv_train_lane suppress_i
-hlv_unit_output hlv_train_lane table_row_o
-hlv_unit_output hlv_train_lane table_way_o
 hlv_unit_input hlv_train_lane value_rd_data_i
 hlv_unit_output hlv_train_lane value_read_o
 hlv_unit_output hlv_train_lane victim_req_o
 hlv_unit_input hlv_train_lane victim_rsp_i
 hlv_unit_output hlv_train_lane written_o
-hlv_unit_output hlv_train_queue drop_full_o
 hlv_unit_output hlv_train_queue drop_suppressed_o
 hlv_unit_output hlv_train_queue head_o
 hlv_unit_input hlv_train_queue init_busy_i
-hlv_unit_input hlv_train_queue issue_i
-hlv_unit_input hlv_train_queue push_i[0]
-hlv_unit_input hlv_train_queue push_i[1]
-hlv_unit_input hlv_train_queue push_i[2]
-hlv_unit_input hlv_train_queue push_i[3]
-hlv_unit_input hlv_train_queue push_i[4]
-hlv_unit_input hlv_train_queue push_i[5]
-hlv_unit_input hlv_train_queue push_i[6]
-hlv_unit_input hlv_train_queue push_i[7]
-hlv_unit_input hlv_train_queue push_i[8]
-hlv_unit_input hlv_train_queue push_i[9]
-hlv_unit_input hlv_train_queue push_i[10]
-hlv_unit_input hlv_train_queue push_i[11]
-hlv_unit_input hlv_train_queue push_i[12]
-hlv_unit_input hlv_train_queue push_i[13]
-hlv_unit_input hlv_train_queue push_i[14]
-hlv_unit_input hlv_train_queue push_i[15]
-hlv_unit_input hlv_train_queue push_i[16]
-hlv_unit_input hlv_train_queue push_i[17]
-hlv_unit_input hlv_train_queue push_i[18]
-hlv_unit_input hlv_train_queue push_i[19]
-hlv_unit_input hlv_train_queue push_i[20]
-hlv_unit_input hlv_train_queue push_i[21]
-hlv_unit_input hlv_train_queue push_i[22]
-hlv_unit_input hlv_train_queue push_i[23]
-hlv_unit_input hlv_train_queue push_i[24]
-hlv_unit_input hlv_train_queue push_i[25]
-hlv_unit_input hlv_train_queue push_i[26]
-hlv_unit_input hlv_train_queue push_i[27]
-hlv_unit_input hlv_train_queue push_i[28]
-hlv_unit_input hlv_train_queue push_i[29]
-hlv_unit_input hlv_train_queue push_i[30]
-hlv_unit_input hlv_train_queue push_i[31]
-hlv_unit_input hlv_train_queue push_i[32]
-hlv_unit_input hlv_train_queue push_i[33]
-hlv_unit_input hlv_train_queue push_i[34]
-hlv_unit_input hlv_train_queue push_i[35]
-hlv_unit_input hlv_train_queue push_i[36]
-hlv_unit_input hlv_train_queue push_i[37]
-hlv_unit_input hlv_train_queue push_i[38]
-hlv_unit_input hlv_train_queue push_i[39]
-hlv_unit_input hlv_train_queue push_i[40]
-hlv_unit_input hlv_train_queue push_i[41]
-hlv_unit_input hlv_train_queue push_i[42]
-hlv_unit_input hlv_train_queue push_i[43]
-hlv_unit_input hlv_train_queue push_i[44]
-hlv_unit_input hlv_train_queue push_i[45]
-hlv_unit_input hlv_train_queue push_i[46]
-hlv_unit_input hlv_train_queue push_i[47]
-hlv_unit_input hlv_train_queue push_i[48]
-hlv_unit_input hlv_train_queue push_i[49]
-hlv_unit_input hlv_train_queue push_i[50]
-hlv_unit_input hlv_train_queue push_i[51]
-hlv_unit_input hlv_train_queue push_i[52]
-hlv_unit_input hlv_train_queue push_i[53]
-hlv_unit_input hlv_train_queue push_i[54]
-hlv_unit_input hlv_train_queue push_i[55]
-hlv_unit_input hlv_train_queue push_i[56]
-hlv_unit_input hlv_train_queue push_i[57]
-hlv_unit_input hlv_train_queue push_i[58]
-hlv_unit_input hlv_train_queue push_i[59]
-hlv_unit_input hlv_train_queue push_i[60]
-hlv_unit_input hlv_train_queue push_i[61]
-hlv_unit_input hlv_train_queue push_i[62]
-hlv_unit_input hlv_train_queue push_i[63]
-hlv_unit_input hlv_train_queue push_i[64]
-hlv_unit_input hlv_train_queue push_i[65]
-hlv_unit_input hlv_train_queue push_i[66]
-hlv_unit_input hlv_train_queue push_i[67]
-hlv_unit_input hlv_train_queue push_i[68]
-hlv_unit_input hlv_train_queue push_i[69]
-hlv_unit_input hlv_train_queue push_i[70]
-hlv_unit_input hlv_train_queue push_i[71]
-hlv_unit_input hlv_train_queue push_i[72]
-hlv_unit_input hlv_train_queue push_i[73]
-hlv_unit_input hlv_train_queue push_i[74]
-hlv_unit_input hlv_train_queue push_i[75]
-hlv_unit_input hlv_train_queue push_i[76]
-hlv_unit_input hlv_train_queue push_i[77]
-hlv_unit_input hlv_train_queue push_i[78]
-hlv_unit_input hlv_train_queue push_i[79]
-hlv_unit_input hlv_train_queue push_i[80]
-hlv_unit_input hlv_train_queue push_i[81]
-hlv_unit_input hlv_train_queue push_i[82]
-hlv_unit_input hlv_train_queue push_i[83]
-hlv_unit_input hlv_train_queue push_i[84]
-hlv_unit_input hlv_train_queue push_i[85]
-hlv_unit_input hlv_train_queue push_i[86]
-hlv_unit_input hlv_train_queue push_i[87]
-hlv_unit_input hlv_train_queue push_i[88]
-hlv_unit_input hlv_train_queue push_i[89]
-hlv_unit_input hlv_train_queue push_i[90]
-hlv_unit_input hlv_train_queue push_i[91]
-hlv_unit_input hlv_train_queue push_i[92]
-hlv_unit_input hlv_train_queue push_i[93]
-hlv_unit_input hlv_train_queue push_i[94]
-hlv_unit_input hlv_train_queue push_i[96]
-hlv_unit_input hlv_train_queue push_i[97]
-hlv_unit_input hlv_train_queue push_i[98]
-hlv_unit_input hlv_train_queue push_i[99]
-hlv_unit_input hlv_train_queue push_i[100]
-hlv_unit_input hlv_train_queue push_i[101]
-hlv_unit_input hlv_train_queue push_i[102]
-hlv_unit_input hlv_train_queue push_i[103]
-hlv_unit_input hlv_train_queue push_i[104]
-hlv_unit_input hlv_train_queue push_i[105]
-hlv_unit_input hlv_train_queue push_i[106]
-hlv_unit_input hlv_train_queue push_i[107]
-hlv_unit_input hlv_train_queue push_i[108]
-hlv_unit_input hlv_train_queue push_i[109]
-hlv_unit_input hlv_train_queue push_i[110]
-hlv_unit_input hlv_train_queue push_i[111]
-hlv_unit_input hlv_train_queue push_i[112]
-hlv_unit_input hlv_train_queue push_i[113]
-hlv_unit_input hlv_train_queue push_i[114]
-hlv_unit_input hlv_train_queue push_i[115]
-hlv_unit_input hlv_train_queue push_i[116]
-hlv_unit_input hlv_train_queue push_i[117]
-hlv_unit_input hlv_train_queue push_i[118]
-hlv_unit_input hlv_train_queue push_i[119]
-hlv_unit_input hlv_train_queue push_i[120]
-hlv_unit_input hlv_train_queue push_i[121]
-hlv_unit_input hlv_train_queue push_i[122]
-hlv_unit_input hlv_train_queue push_i[123]
-hlv_unit_input hlv_train_queue push_i[124]
-hlv_unit_input hlv_train_queue push_i[125]
-hlv_unit_input hlv_train_queue push_i[126]
-hlv_unit_input hlv_train_queue push_i[127]
-hlv_unit_input hlv_train_queue push_i[128]
-hlv_unit_input hlv_train_queue push_i[129]
-hlv_unit_input hlv_train_queue push_i[130]
-hlv_unit_input hlv_train_queue push_i[131]
-hlv_unit_input hlv_train_queue push_i[132]
-hlv_unit_input hlv_train_queue push_i[133]
-hlv_unit_input hlv_train_queue push_i[134]
-hlv_unit_input hlv_train_queue push_i[135]
-hlv_unit_input hlv_train_queue push_i[136]
-hlv_unit_input hlv_train_queue push_i[137]
-hlv_unit_input hlv_train_queue push_i[138]
-hlv_unit_input hlv_train_queue push_i[139]
-hlv_unit_input hlv_train_queue push_i[140]
-hlv_unit_input hlv_train_queue push_i[141]
-hlv_unit_input hlv_train_queue push_i[142]
-hlv_unit_input hlv_train_queue push_i[143]
-hlv_unit_input hlv_train_queue push_i[144]
-hlv_unit_input hlv_train_queue push_i[145]
-hlv_unit_input hlv_train_queue push_i[146]
-hlv_unit_input hlv_train_queue push_i[147]
-hlv_unit_input hlv_train_queue push_i[148]
-hlv_unit_input hlv_train_queue push_i[149]
-hlv_unit_input hlv_train_queue push_i[150]
-hlv_unit_input hlv_train_queue push_i[151]
-hlv_unit_input hlv_train_queue push_i[152]
-hlv_unit_input hlv_train_queue push_i[153]
-hlv_unit_input hlv_train_queue push_i[154]
-hlv_unit_input hlv_train_queue push_i[155]
-hlv_unit_input hlv_train_queue push_i[156]
-hlv_unit_input hlv_train_queue push_i[157]
-hlv_unit_input hlv_train_queue push_i[158]
-hlv_unit_input hlv_train_queue push_i[159]
-hlv_unit_input hlv_train_queue push_i[160]
-hlv_unit_input hlv_train_queue push_i[161]
-hlv_unit_input hlv_train_queue push_i[162]
-hlv_unit_input hlv_train_queue push_i[163]
-hlv_unit_input hlv_train_queue push_i[164]
-hlv_unit_input hlv_train_queue push_i[165]
-hlv_unit_input hlv_train_queue push_i[166]
-hlv_unit_input hlv_train_queue push_i[167]
-hlv_unit_input hlv_train_queue push_i[168]
-hlv_unit_input hlv_train_queue push_i[169]
-hlv_unit_input hlv_train_queue push_i[170]
-hlv_unit_input hlv_train_queue push_i[171]
-hlv_unit_input hlv_train_queue push_i[172]
-hlv_unit_input hlv_train_queue push_i[173]
-hlv_unit_input hlv_train_queue push_i[174]
-hlv_unit_input hlv_train_queue push_i[175]
-hlv_unit_input hlv_train_queue push_i[176]
-hlv_unit_input hlv_train_queue push_i[177]
-hlv_unit_input hlv_train_queue push_i[178]
-hlv_unit_input hlv_train_queue push_i[179]
-hlv_unit_input hlv_train_queue push_i[180]
-hlv_unit_input hlv_train_queue push_i[181]
-hlv_unit_input hlv_train_queue push_i[182]
-hlv_unit_input hlv_train_queue push_i[183]
-hlv_unit_input hlv_train_queue push_i[184]
-hlv_unit_input hlv_train_queue push_i[185]
-hlv_unit_input hlv_train_queue push_i[186]
-hlv_unit_input hlv_train_queue push_i[187]
-hlv_unit_input hlv_train_queue push_i[188]
-hlv_unit_input hlv_train_queue push_i[189]
-hlv_unit_input hlv_train_queue push_i[190]
-hlv_unit_input hlv_train_queue push_i[191]
-hlv_unit_input hlv_train_queue push_i[193]
 hlv_unit_output hlv_train_queue request_o
 hlv_unit_input hlv_train_queue suppress_i
 hlv_unit_output hlv_train_queue urgent_o
 hlv_unit_output hlv_train_walk busy_o
 hlv_unit_input hlv_train_walk flags_i
 hlv_unit_output hlv_train_walk flags_set_o
-hlv_unit_input hlv_train_walk issue_i
 hlv_unit_input hlv_train_walk landed_meta_i
 hlv_unit_input hlv_train_walk landing_meta_i
 hlv_unit_output hlv_train_walk line_change_o
@@ -19728,1102 +22172,4170 @@ hlv_unit_input hlv_train_walk pending_i
 hlv_unit_output hlv_train_walk pending_o
 hlv_unit_input hlv_train_walk walk_i
 hlv_unit_output hlv_validate mispredict_o
-hlv_unit_input hlv_validate view_i[0]
-hlv_unit_input hlv_validate view_i[1]
-hlv_unit_input hlv_validate view_i[2]
-hlv_unit_input hlv_validate view_i[3]
-hlv_unit_input hlv_validate view_i[4]
-hlv_unit_input hlv_validate view_i[5]
-hlv_unit_input hlv_validate view_i[6]
-hlv_unit_input hlv_validate view_i[7]
-hlv_unit_input hlv_validate view_i[8]
-hlv_unit_input hlv_validate view_i[9]
-hlv_unit_input hlv_validate view_i[10]
-hlv_unit_input hlv_validate view_i[11]
-hlv_unit_input hlv_validate view_i[12]
-hlv_unit_input hlv_validate view_i[13]
-hlv_unit_input hlv_validate view_i[14]
-hlv_unit_input hlv_validate view_i[15]
-hlv_unit_input hlv_validate view_i[16]
-hlv_unit_input hlv_validate view_i[17]
-hlv_unit_input hlv_validate view_i[18]
-hlv_unit_input hlv_validate view_i[19]
-hlv_unit_input hlv_validate view_i[20]
-hlv_unit_input hlv_validate view_i[21]
-hlv_unit_input hlv_validate view_i[22]
-hlv_unit_input hlv_validate view_i[23]
-hlv_unit_input hlv_validate view_i[24]
-hlv_unit_input hlv_validate view_i[25]
-hlv_unit_input hlv_validate view_i[26]
-hlv_unit_input hlv_validate view_i[27]
-hlv_unit_input hlv_validate view_i[28]
-hlv_unit_input hlv_validate view_i[29]
-hlv_unit_input hlv_validate view_i[30]
-hlv_unit_input hlv_validate view_i[31]
-hlv_unit_input hlv_validate view_i[32]
-hlv_unit_input hlv_validate view_i[33]
-hlv_unit_input hlv_validate view_i[34]
-hlv_unit_input hlv_validate view_i[35]
-hlv_unit_input hlv_validate view_i[36]
-hlv_unit_input hlv_validate view_i[37]
-hlv_unit_input hlv_validate view_i[38]
-hlv_unit_input hlv_validate view_i[39]
-hlv_unit_input hlv_validate view_i[40]
-hlv_unit_input hlv_validate view_i[41]
-hlv_unit_input hlv_validate view_i[42]
-hlv_unit_input hlv_validate view_i[43]
-hlv_unit_input hlv_validate view_i[44]
-hlv_unit_input hlv_validate view_i[45]
-hlv_unit_input hlv_validate view_i[46]
-hlv_unit_input hlv_validate view_i[47]
-hlv_unit_input hlv_validate view_i[48]
-hlv_unit_input hlv_validate view_i[49]
-hlv_unit_input hlv_validate view_i[50]
-hlv_unit_input hlv_validate view_i[51]
-hlv_unit_input hlv_validate view_i[52]
-hlv_unit_input hlv_validate view_i[53]
-hlv_unit_input hlv_validate view_i[54]
-hlv_unit_input hlv_validate view_i[55]
-hlv_unit_input hlv_validate view_i[56]
-hlv_unit_input hlv_validate view_i[57]
-hlv_unit_input hlv_validate view_i[58]
-hlv_unit_input hlv_validate view_i[59]
-hlv_unit_input hlv_validate view_i[60]
-hlv_unit_input hlv_validate view_i[61]
-hlv_unit_input hlv_validate view_i[62]
-hlv_unit_input hlv_validate view_i[63]
-hlv_unit_input hlv_validate view_i[64]
-hlv_unit_input hlv_validate view_i[65]
-hlv_unit_input hlv_validate view_i[66]
-hlv_unit_input hlv_validate view_i[67]
-hlv_unit_input hlv_validate view_i[68]
-hlv_unit_input hlv_validate view_i[69]
-hlv_unit_input hlv_validate view_i[70]
-hlv_unit_input hlv_validate view_i[71]
-hlv_unit_input hlv_validate view_i[72]
-hlv_unit_input hlv_validate view_i[73]
-hlv_unit_input hlv_validate view_i[75]
-hlv_unit_input hlv_validate view_i[76]
-hlv_unit_input hlv_validate view_i[77]
-hlv_unit_input hlv_validate view_i[78]
-hlv_unit_input hlv_validate view_i[79]
-hlv_unit_input hlv_validate view_i[80]
-hlv_unit_input hlv_validate view_i[81]
-hlv_unit_input hlv_validate view_i[82]
-hlv_unit_input hlv_validate view_i[83]
-hlv_unit_input hlv_validate view_i[84]
-hlv_unit_input hlv_validate view_i[85]
-hlv_unit_input hlv_validate view_i[86]
-hlv_unit_input hlv_validate view_i[87]
-hlv_unit_input hlv_validate view_i[88]
-hlv_unit_input hlv_validate view_i[89]
-hlv_unit_input hlv_validate view_i[90]
-hlv_unit_input hlv_validate view_i[91]
-hlv_unit_input hlv_validate view_i[92]
-hlv_unit_input hlv_validate view_i[93]
-hlv_unit_input hlv_validate view_i[94]
-hlv_unit_input hlv_validate view_i[95]
-hlv_unit_input hlv_validate view_i[96]
-hlv_unit_input hlv_validate view_i[97]
-hlv_unit_input hlv_validate view_i[98]
-hlv_unit_input hlv_validate view_i[99]
-hlv_unit_input hlv_validate view_i[100]
-hlv_unit_input hlv_validate view_i[101]
-hlv_unit_input hlv_validate view_i[102]
-hlv_unit_input hlv_validate view_i[103]
-hlv_unit_input hlv_validate view_i[104]
-hlv_unit_input hlv_validate view_i[105]
-hlv_unit_input hlv_validate view_i[106]
-hlv_unit_input hlv_validate view_i[107]
-hlv_unit_input hlv_validate view_i[108]
-hlv_unit_input hlv_validate view_i[109]
-hlv_unit_input hlv_validate view_i[110]
-hlv_unit_input hlv_validate view_i[111]
-hlv_unit_input hlv_validate view_i[112]
-hlv_unit_input hlv_validate view_i[113]
-hlv_unit_input hlv_validate view_i[114]
-hlv_unit_input hlv_validate view_i[115]
-hlv_unit_input hlv_validate view_i[116]
-hlv_unit_input hlv_validate view_i[117]
-hlv_unit_input hlv_validate view_i[118]
-hlv_unit_input hlv_validate view_i[119]
-hlv_unit_input hlv_validate view_i[120]
-hlv_unit_input hlv_validate view_i[121]
-hlv_unit_input hlv_validate view_i[122]
-hlv_unit_input hlv_validate view_i[123]
-hlv_unit_input hlv_validate view_i[124]
-hlv_unit_input hlv_validate view_i[125]
-hlv_unit_input hlv_validate view_i[126]
-hlv_unit_input hlv_validate view_i[127]
-hlv_unit_input hlv_validate view_i[128]
-hlv_unit_input hlv_validate view_i[129]
-hlv_unit_input hlv_validate view_i[130]
-hlv_unit_input hlv_validate view_i[131]
-hlv_unit_input hlv_validate view_i[132]
-hlv_unit_input hlv_validate view_i[133]
-hlv_unit_input hlv_validate view_i[134]
-hlv_unit_input hlv_validate view_i[135]
-hlv_unit_input hlv_validate view_i[136]
-hlv_unit_input hlv_validate view_i[137]
-hlv_unit_input hlv_validate view_i[138]
-hlv_unit_input hlv_validate view_i[139]
-hlv_unit_input hlv_validate view_i[140]
-hlv_unit_input hlv_validate view_i[141]
-hlv_unit_input hlv_validate view_i[142]
-hlv_unit_input hlv_validate view_i[143]
-hlv_unit_input hlv_validate view_i[144]
-hlv_unit_input hlv_validate view_i[145]
-hlv_unit_input hlv_validate view_i[146]
-hlv_unit_input hlv_validate view_i[147]
-hlv_unit_input hlv_validate view_i[148]
-hlv_unit_input hlv_validate view_i[149]
-hlv_unit_input hlv_validate view_i[151]
-hlv_unit_input hlv_validate view_i[152]
-hlv_unit_input hlv_validate view_i[153]
-hlv_unit_input hlv_validate view_i[154]
-hlv_unit_input hlv_validate view_i[155]
-hlv_unit_input hlv_validate view_i[156]
-hlv_unit_input hlv_validate view_i[157]
-hlv_unit_input hlv_validate view_i[158]
-hlv_unit_input hlv_validate view_i[159]
-hlv_unit_input hlv_validate view_i[160]
-hlv_unit_input hlv_validate view_i[161]
-hlv_unit_input hlv_validate view_i[162]
-hlv_unit_input hlv_validate view_i[163]
-hlv_unit_input hlv_validate view_i[164]
-hlv_unit_input hlv_validate view_i[165]
-hlv_unit_input hlv_validate view_i[166]
-hlv_unit_input hlv_validate view_i[167]
-hlv_unit_input hlv_validate view_i[168]
-hlv_unit_input hlv_validate view_i[169]
-hlv_unit_input hlv_validate view_i[170]
-hlv_unit_input hlv_validate view_i[171]
-hlv_unit_input hlv_validate view_i[172]
-hlv_unit_input hlv_validate view_i[173]
-hlv_unit_input hlv_validate view_i[174]
-hlv_unit_input hlv_validate view_i[175]
-hlv_unit_input hlv_validate view_i[176]
-hlv_unit_input hlv_validate view_i[177]
-hlv_unit_input hlv_validate view_i[178]
-hlv_unit_input hlv_validate view_i[179]
-hlv_unit_input hlv_validate view_i[180]
-hlv_unit_input hlv_validate view_i[181]
-hlv_unit_input hlv_validate view_i[182]
-hlv_unit_input hlv_validate view_i[183]
-hlv_unit_input hlv_validate view_i[184]
-hlv_unit_input hlv_validate view_i[185]
-hlv_unit_input hlv_validate view_i[186]
-hlv_unit_input hlv_validate view_i[187]
-hlv_unit_input hlv_validate view_i[188]
-hlv_unit_input hlv_validate view_i[189]
-hlv_unit_input hlv_validate view_i[190]
-hlv_unit_input hlv_validate view_i[191]
-hlv_unit_input hlv_validate view_i[192]
-hlv_unit_input hlv_validate view_i[193]
-hlv_unit_input hlv_validate view_i[194]
-hlv_unit_input hlv_validate view_i[195]
-hlv_unit_input hlv_validate view_i[196]
-hlv_unit_input hlv_validate view_i[197]
-hlv_unit_input hlv_validate view_i[198]
-hlv_unit_input hlv_validate view_i[199]
-hlv_unit_input hlv_validate view_i[200]
-hlv_unit_input hlv_validate view_i[201]
-hlv_unit_input hlv_validate view_i[202]
-hlv_unit_input hlv_validate view_i[203]
-hlv_unit_input hlv_validate view_i[204]
-hlv_unit_input hlv_validate view_i[205]
-hlv_unit_input hlv_validate view_i[206]
-hlv_unit_input hlv_validate view_i[207]
-hlv_unit_input hlv_validate view_i[208]
-hlv_unit_input hlv_validate view_i[209]
-hlv_unit_input hlv_validate view_i[210]
-hlv_unit_input hlv_validate view_i[211]
-hlv_unit_input hlv_validate view_i[212]
-hlv_unit_input hlv_validate view_i[213]
-hlv_unit_input hlv_validate view_i[214]
-hlv_unit_input hlv_validate view_i[215]
-hlv_unit_input hlv_validate view_i[216]
-hlv_unit_input hlv_validate view_i[217]
-hlv_unit_input hlv_validate view_i[218]
-hlv_unit_input hlv_validate view_i[219]
-hlv_unit_input hlv_validate view_i[220]
-hlv_unit_input hlv_validate view_i[221]
-hlv_unit_input hlv_validate view_i[222]
-hlv_unit_input hlv_validate view_i[223]
-hlv_unit_input hlv_validate view_i[224]
-hlv_unit_input hlv_validate view_i[225]
-hlv_unit_input hlv_validate view_i[227]
-hlv_unit_output hlv_validate wb_error_event_o[1]
-hlv_unit_output hlv_validate wb_error_event_o[3]
-hlv_unit_output hlv_validate wb_error_event_o[5]
-hlv_unit_output hlv_validate wb_o[0]
-hlv_unit_output hlv_validate wb_o[1]
-hlv_unit_output hlv_validate wb_o[2]
-hlv_unit_output hlv_validate wb_o[3]
-hlv_unit_output hlv_validate wb_o[4]
-hlv_unit_output hlv_validate wb_o[5]
-hlv_unit_output hlv_validate wb_o[6]
-hlv_unit_output hlv_validate wb_o[7]
-hlv_unit_output hlv_validate wb_o[8]
-hlv_unit_output hlv_validate wb_o[9]
-hlv_unit_output hlv_validate wb_o[10]
-hlv_unit_output hlv_validate wb_o[11]
-hlv_unit_output hlv_validate wb_o[12]
-hlv_unit_output hlv_validate wb_o[13]
-hlv_unit_output hlv_validate wb_o[14]
-hlv_unit_output hlv_validate wb_o[15]
-hlv_unit_output hlv_validate wb_o[16]
-hlv_unit_output hlv_validate wb_o[17]
-hlv_unit_output hlv_validate wb_o[18]
-hlv_unit_output hlv_validate wb_o[19]
-hlv_unit_output hlv_validate wb_o[20]
-hlv_unit_output hlv_validate wb_o[21]
-hlv_unit_output hlv_validate wb_o[22]
-hlv_unit_output hlv_validate wb_o[23]
-hlv_unit_output hlv_validate wb_o[24]
-hlv_unit_output hlv_validate wb_o[25]
-hlv_unit_output hlv_validate wb_o[26]
-hlv_unit_output hlv_validate wb_o[27]
-hlv_unit_output hlv_validate wb_o[28]
-hlv_unit_output hlv_validate wb_o[29]
-hlv_unit_output hlv_validate wb_o[30]
-hlv_unit_output hlv_validate wb_o[31]
-hlv_unit_output hlv_validate wb_o[32]
-hlv_unit_output hlv_validate wb_o[33]
-hlv_unit_output hlv_validate wb_o[34]
-hlv_unit_output hlv_validate wb_o[35]
-hlv_unit_output hlv_validate wb_o[36]
-hlv_unit_output hlv_validate wb_o[37]
-hlv_unit_output hlv_validate wb_o[38]
-hlv_unit_output hlv_validate wb_o[39]
-hlv_unit_output hlv_validate wb_o[40]
-hlv_unit_output hlv_validate wb_o[41]
-hlv_unit_output hlv_validate wb_o[42]
-hlv_unit_output hlv_validate wb_o[43]
-hlv_unit_output hlv_validate wb_o[44]
-hlv_unit_output hlv_validate wb_o[45]
-hlv_unit_output hlv_validate wb_o[46]
-hlv_unit_output hlv_validate wb_o[47]
-hlv_unit_output hlv_validate wb_o[48]
-hlv_unit_output hlv_validate wb_o[49]
-hlv_unit_output hlv_validate wb_o[50]
-hlv_unit_output hlv_validate wb_o[51]
-hlv_unit_output hlv_validate wb_o[52]
-hlv_unit_output hlv_validate wb_o[53]
-hlv_unit_output hlv_validate wb_o[54]
-hlv_unit_output hlv_validate wb_o[55]
-hlv_unit_output hlv_validate wb_o[56]
-hlv_unit_output hlv_validate wb_o[57]
-hlv_unit_output hlv_validate wb_o[58]
-hlv_unit_output hlv_validate wb_o[59]
-hlv_unit_output hlv_validate wb_o[60]
-hlv_unit_output hlv_validate wb_o[61]
-hlv_unit_output hlv_validate wb_o[62]
-hlv_unit_output hlv_validate wb_o[63]
-hlv_unit_output hlv_validate wb_o[64]
-hlv_unit_output hlv_validate wb_o[71]
-hlv_unit_output hlv_validate wb_o[72]
-hlv_unit_output hlv_validate wb_o[73]
-hlv_unit_output hlv_validate wb_o[74]
-hlv_unit_output hlv_validate wb_o[75]
-hlv_unit_output hlv_validate wb_o[76]
-hlv_unit_output hlv_validate wb_o[77]
-hlv_unit_output hlv_validate wb_o[78]
-hlv_unit_output hlv_validate wb_o[79]
-hlv_unit_output hlv_validate wb_o[80]
-hlv_unit_output hlv_validate wb_o[81]
-hlv_unit_output hlv_validate wb_o[82]
-hlv_unit_output hlv_validate wb_o[83]
-hlv_unit_output hlv_validate wb_o[84]
-hlv_unit_output hlv_validate wb_o[85]
-hlv_unit_output hlv_validate wb_o[86]
-hlv_unit_output hlv_validate wb_o[87]
-hlv_unit_output hlv_validate wb_o[88]
-hlv_unit_output hlv_validate wb_o[89]
-hlv_unit_output hlv_validate wb_o[90]
-hlv_unit_output hlv_validate wb_o[91]
-hlv_unit_output hlv_validate wb_o[92]
-hlv_unit_output hlv_validate wb_o[93]
-hlv_unit_output hlv_validate wb_o[94]
-hlv_unit_output hlv_validate wb_o[95]
-hlv_unit_output hlv_validate wb_o[96]
-hlv_unit_output hlv_validate wb_o[97]
-hlv_unit_output hlv_validate wb_o[98]
-hlv_unit_output hlv_validate wb_o[99]
-hlv_unit_output hlv_validate wb_o[100]
-hlv_unit_output hlv_validate wb_o[101]
-hlv_unit_output hlv_validate wb_o[102]
-hlv_unit_output hlv_validate wb_o[103]
-hlv_unit_output hlv_validate wb_o[104]
-hlv_unit_output hlv_validate wb_o[105]
-hlv_unit_output hlv_validate wb_o[106]
-hlv_unit_output hlv_validate wb_o[107]
-hlv_unit_output hlv_validate wb_o[108]
-hlv_unit_output hlv_validate wb_o[109]
-hlv_unit_output hlv_validate wb_o[110]
-hlv_unit_output hlv_validate wb_o[111]
-hlv_unit_output hlv_validate wb_o[112]
-hlv_unit_output hlv_validate wb_o[113]
-hlv_unit_output hlv_validate wb_o[114]
-hlv_unit_output hlv_validate wb_o[115]
-hlv_unit_output hlv_validate wb_o[116]
-hlv_unit_output hlv_validate wb_o[117]
-hlv_unit_output hlv_validate wb_o[118]
-hlv_unit_output hlv_validate wb_o[119]
-hlv_unit_output hlv_validate wb_o[120]
-hlv_unit_output hlv_validate wb_o[121]
-hlv_unit_output hlv_validate wb_o[122]
-hlv_unit_output hlv_validate wb_o[123]
-hlv_unit_output hlv_validate wb_o[124]
-hlv_unit_output hlv_validate wb_o[125]
-hlv_unit_output hlv_validate wb_o[126]
-hlv_unit_output hlv_validate wb_o[127]
-hlv_unit_output hlv_validate wb_o[128]
-hlv_unit_output hlv_validate wb_o[129]
-hlv_unit_output hlv_validate wb_o[130]
-hlv_unit_output hlv_validate wb_o[131]
-hlv_unit_output hlv_validate wb_o[132]
-hlv_unit_output hlv_validate wb_o[133]
-hlv_unit_output hlv_validate wb_o[134]
-hlv_unit_output hlv_validate wb_o[135]
-hlv_unit_output hlv_validate wb_o[136]
-hlv_unit_output hlv_validate wb_o[143]
-hlv_unit_output hlv_validate wb_o[144]
-hlv_unit_output hlv_validate wb_o[145]
-hlv_unit_output hlv_validate wb_o[146]
-hlv_unit_output hlv_validate wb_o[147]
-hlv_unit_output hlv_validate wb_o[148]
-hlv_unit_output hlv_validate wb_o[149]
-hlv_unit_output hlv_validate wb_o[150]
-hlv_unit_output hlv_validate wb_o[151]
-hlv_unit_output hlv_validate wb_o[152]
-hlv_unit_output hlv_validate wb_o[153]
-hlv_unit_output hlv_validate wb_o[154]
-hlv_unit_output hlv_validate wb_o[155]
-hlv_unit_output hlv_validate wb_o[156]
-hlv_unit_output hlv_validate wb_o[157]
-hlv_unit_output hlv_validate wb_o[158]
-hlv_unit_output hlv_validate wb_o[159]
-hlv_unit_output hlv_validate wb_o[160]
-hlv_unit_output hlv_validate wb_o[161]
-hlv_unit_output hlv_validate wb_o[162]
-hlv_unit_output hlv_validate wb_o[163]
-hlv_unit_output hlv_validate wb_o[164]
-hlv_unit_output hlv_validate wb_o[165]
-hlv_unit_output hlv_validate wb_o[166]
-hlv_unit_output hlv_validate wb_o[167]
-hlv_unit_output hlv_validate wb_o[168]
-hlv_unit_output hlv_validate wb_o[169]
-hlv_unit_output hlv_validate wb_o[170]
-hlv_unit_output hlv_validate wb_o[171]
-hlv_unit_output hlv_validate wb_o[172]
-hlv_unit_output hlv_validate wb_o[173]
-hlv_unit_output hlv_validate wb_o[174]
-hlv_unit_output hlv_validate wb_o[175]
-hlv_unit_output hlv_validate wb_o[176]
-hlv_unit_output hlv_validate wb_o[177]
-hlv_unit_output hlv_validate wb_o[178]
-hlv_unit_output hlv_validate wb_o[179]
-hlv_unit_output hlv_validate wb_o[180]
-hlv_unit_output hlv_validate wb_o[181]
-hlv_unit_output hlv_validate wb_o[182]
-hlv_unit_output hlv_validate wb_o[183]
-hlv_unit_output hlv_validate wb_o[184]
-hlv_unit_output hlv_validate wb_o[185]
-hlv_unit_output hlv_validate wb_o[186]
-hlv_unit_output hlv_validate wb_o[187]
-hlv_unit_output hlv_validate wb_o[188]
-hlv_unit_output hlv_validate wb_o[189]
-hlv_unit_output hlv_validate wb_o[190]
-hlv_unit_output hlv_validate wb_o[191]
-hlv_unit_output hlv_validate wb_o[192]
-hlv_unit_output hlv_validate wb_o[193]
-hlv_unit_output hlv_validate wb_o[194]
-hlv_unit_output hlv_validate wb_o[195]
-hlv_unit_output hlv_validate wb_o[196]
-hlv_unit_output hlv_validate wb_o[197]
-hlv_unit_output hlv_validate wb_o[198]
-hlv_unit_output hlv_validate wb_o[199]
-hlv_unit_output hlv_validate wb_o[200]
-hlv_unit_output hlv_validate wb_o[201]
-hlv_unit_output hlv_validate wb_o[202]
-hlv_unit_output hlv_validate wb_o[203]
-hlv_unit_output hlv_validate wb_o[204]
-hlv_unit_output hlv_validate wb_o[205]
-hlv_unit_output hlv_validate wb_o[206]
-hlv_unit_output hlv_validate wb_o[207]
-hlv_unit_output hlv_validate wb_o[208]
-hlv_unit_output hlv_validate wb_o[215]
-hlv_unit_input hlv_vpq alloc_i[10]
-hlv_unit_input hlv_vpq alloc_i[11]
-hlv_unit_input hlv_vpq alloc_i[12]
-hlv_unit_input hlv_vpq alloc_i[13]
 hlv_unit_input hlv_vpq alloc_i[14]
 hlv_unit_input hlv_vpq alloc_i[15]
 hlv_unit_input hlv_vpq alloc_i[16]
 hlv_unit_input hlv_vpq alloc_i[17]
-hlv_unit_input hlv_vpq alloc_i[18]
-hlv_unit_input hlv_vpq alloc_i[19]
-hlv_unit_input hlv_vpq alloc_i[20]
-hlv_unit_input hlv_vpq alloc_i[21]
-hlv_unit_input hlv_vpq alloc_i[22]
-hlv_unit_input hlv_vpq alloc_i[23]
-hlv_unit_input hlv_vpq alloc_i[34]
-hlv_unit_input hlv_vpq alloc_i[45]
-hlv_unit_input hlv_vpq alloc_i[46]
-hlv_unit_input hlv_vpq alloc_i[47]
-hlv_unit_input hlv_vpq alloc_i[48]
 hlv_unit_input hlv_vpq alloc_i[49]
 hlv_unit_input hlv_vpq alloc_i[50]
 hlv_unit_input hlv_vpq alloc_i[51]
 hlv_unit_input hlv_vpq alloc_i[52]
-hlv_unit_input hlv_vpq alloc_i[53]
-hlv_unit_input hlv_vpq alloc_i[54]
-hlv_unit_input hlv_vpq alloc_i[55]
-hlv_unit_input hlv_vpq alloc_i[56]
-hlv_unit_input hlv_vpq alloc_i[57]
-hlv_unit_input hlv_vpq alloc_i[58]
-hlv_unit_input hlv_vpq alloc_i[69]
-hlv_unit_input hlv_vpq alloc_i[80]
-hlv_unit_input hlv_vpq alloc_i[81]
-hlv_unit_input hlv_vpq alloc_i[82]
-hlv_unit_input hlv_vpq alloc_i[83]
 hlv_unit_input hlv_vpq alloc_i[84]
 hlv_unit_input hlv_vpq alloc_i[85]
 hlv_unit_input hlv_vpq alloc_i[86]
 hlv_unit_input hlv_vpq alloc_i[87]
-hlv_unit_input hlv_vpq alloc_i[88]
-hlv_unit_input hlv_vpq alloc_i[89]
-hlv_unit_input hlv_vpq alloc_i[90]
-hlv_unit_input hlv_vpq alloc_i[91]
-hlv_unit_input hlv_vpq alloc_i[92]
-hlv_unit_input hlv_vpq alloc_i[93]
-hlv_unit_input hlv_vpq alloc_i[104]
-hlv_unit_output hlv_vpq commit_event_o[0]
-hlv_unit_output hlv_vpq commit_event_o[1]
-hlv_unit_output hlv_vpq commit_event_o[2]
-hlv_unit_output hlv_vpq commit_event_o[3]
-hlv_unit_output hlv_vpq commit_event_o[5]
-hlv_unit_output hlv_vpq commit_event_o[6]
-hlv_unit_output hlv_vpq commit_event_o[7]
-hlv_unit_output hlv_vpq commit_event_o[8]
-hlv_unit_output hlv_vpq commit_event_o[9]
-hlv_unit_output hlv_vpq commit_event_o[11]
-hlv_unit_output hlv_vpq grant_o
-hlv_unit_output hlv_vpq idx_o
-hlv_unit_input hlv_vpq result_i
-hlv_unit_output hlv_vpq train_push_o[0]
-hlv_unit_output hlv_vpq train_push_o[1]
-hlv_unit_output hlv_vpq train_push_o[2]
-hlv_unit_output hlv_vpq train_push_o[3]
-hlv_unit_output hlv_vpq train_push_o[4]
-hlv_unit_output hlv_vpq train_push_o[5]
-hlv_unit_output hlv_vpq train_push_o[6]
-hlv_unit_output hlv_vpq train_push_o[7]
-hlv_unit_output hlv_vpq train_push_o[8]
-hlv_unit_output hlv_vpq train_push_o[9]
-hlv_unit_output hlv_vpq train_push_o[10]
-hlv_unit_output hlv_vpq train_push_o[11]
-hlv_unit_output hlv_vpq train_push_o[12]
-hlv_unit_output hlv_vpq train_push_o[13]
-hlv_unit_output hlv_vpq train_push_o[14]
-hlv_unit_output hlv_vpq train_push_o[15]
-hlv_unit_output hlv_vpq train_push_o[16]
-hlv_unit_output hlv_vpq train_push_o[17]
-hlv_unit_output hlv_vpq train_push_o[18]
-hlv_unit_output hlv_vpq train_push_o[19]
-hlv_unit_output hlv_vpq train_push_o[20]
-hlv_unit_output hlv_vpq train_push_o[21]
-hlv_unit_output hlv_vpq train_push_o[22]
-hlv_unit_output hlv_vpq train_push_o[23]
-hlv_unit_output hlv_vpq train_push_o[24]
-hlv_unit_output hlv_vpq train_push_o[25]
-hlv_unit_output hlv_vpq train_push_o[26]
-hlv_unit_output hlv_vpq train_push_o[27]
-hlv_unit_output hlv_vpq train_push_o[28]
-hlv_unit_output hlv_vpq train_push_o[29]
-hlv_unit_output hlv_vpq train_push_o[30]
-hlv_unit_output hlv_vpq train_push_o[31]
-hlv_unit_output hlv_vpq train_push_o[32]
-hlv_unit_output hlv_vpq train_push_o[33]
-hlv_unit_output hlv_vpq train_push_o[34]
-hlv_unit_output hlv_vpq train_push_o[35]
-hlv_unit_output hlv_vpq train_push_o[36]
-hlv_unit_output hlv_vpq train_push_o[37]
-hlv_unit_output hlv_vpq train_push_o[38]
-hlv_unit_output hlv_vpq train_push_o[39]
-hlv_unit_output hlv_vpq train_push_o[40]
-hlv_unit_output hlv_vpq train_push_o[41]
-hlv_unit_output hlv_vpq train_push_o[42]
-hlv_unit_output hlv_vpq train_push_o[43]
-hlv_unit_output hlv_vpq train_push_o[44]
-hlv_unit_output hlv_vpq train_push_o[45]
-hlv_unit_output hlv_vpq train_push_o[46]
-hlv_unit_output hlv_vpq train_push_o[47]
-hlv_unit_output hlv_vpq train_push_o[48]
-hlv_unit_output hlv_vpq train_push_o[49]
-hlv_unit_output hlv_vpq train_push_o[50]
-hlv_unit_output hlv_vpq train_push_o[51]
-hlv_unit_output hlv_vpq train_push_o[52]
-hlv_unit_output hlv_vpq train_push_o[53]
-hlv_unit_output hlv_vpq train_push_o[54]
-hlv_unit_output hlv_vpq train_push_o[55]
-hlv_unit_output hlv_vpq train_push_o[56]
-hlv_unit_output hlv_vpq train_push_o[57]
-hlv_unit_output hlv_vpq train_push_o[58]
-hlv_unit_output hlv_vpq train_push_o[59]
-hlv_unit_output hlv_vpq train_push_o[60]
-hlv_unit_output hlv_vpq train_push_o[61]
-hlv_unit_output hlv_vpq train_push_o[62]
-hlv_unit_output hlv_vpq train_push_o[63]
-hlv_unit_output hlv_vpq train_push_o[64]
-hlv_unit_output hlv_vpq train_push_o[65]
-hlv_unit_output hlv_vpq train_push_o[66]
-hlv_unit_output hlv_vpq train_push_o[67]
-hlv_unit_output hlv_vpq train_push_o[68]
-hlv_unit_output hlv_vpq train_push_o[69]
-hlv_unit_output hlv_vpq train_push_o[70]
-hlv_unit_output hlv_vpq train_push_o[71]
-hlv_unit_output hlv_vpq train_push_o[72]
-hlv_unit_output hlv_vpq train_push_o[73]
-hlv_unit_output hlv_vpq train_push_o[74]
-hlv_unit_output hlv_vpq train_push_o[75]
-hlv_unit_output hlv_vpq train_push_o[76]
-hlv_unit_output hlv_vpq train_push_o[77]
-hlv_unit_output hlv_vpq train_push_o[78]
-hlv_unit_output hlv_vpq train_push_o[79]
-hlv_unit_output hlv_vpq train_push_o[80]
-hlv_unit_output hlv_vpq train_push_o[81]
-hlv_unit_output hlv_vpq train_push_o[82]
-hlv_unit_output hlv_vpq train_push_o[83]
-hlv_unit_output hlv_vpq train_push_o[84]
-hlv_unit_output hlv_vpq train_push_o[85]
-hlv_unit_output hlv_vpq train_push_o[86]
-hlv_unit_output hlv_vpq train_push_o[87]
-hlv_unit_output hlv_vpq train_push_o[88]
-hlv_unit_output hlv_vpq train_push_o[89]
-hlv_unit_output hlv_vpq train_push_o[90]
-hlv_unit_output hlv_vpq train_push_o[91]
-hlv_unit_output hlv_vpq train_push_o[92]
-hlv_unit_output hlv_vpq train_push_o[93]
-hlv_unit_output hlv_vpq train_push_o[94]
-hlv_unit_output hlv_vpq train_push_o[96]
-hlv_unit_output hlv_vpq train_push_o[97]
-hlv_unit_output hlv_vpq train_push_o[98]
-hlv_unit_output hlv_vpq train_push_o[99]
-hlv_unit_output hlv_vpq train_push_o[100]
-hlv_unit_output hlv_vpq train_push_o[101]
-hlv_unit_output hlv_vpq train_push_o[102]
-hlv_unit_output hlv_vpq train_push_o[103]
-hlv_unit_output hlv_vpq train_push_o[104]
-hlv_unit_output hlv_vpq train_push_o[105]
-hlv_unit_output hlv_vpq train_push_o[106]
-hlv_unit_output hlv_vpq train_push_o[107]
-hlv_unit_output hlv_vpq train_push_o[108]
-hlv_unit_output hlv_vpq train_push_o[109]
-hlv_unit_output hlv_vpq train_push_o[110]
-hlv_unit_output hlv_vpq train_push_o[111]
-hlv_unit_output hlv_vpq train_push_o[112]
-hlv_unit_output hlv_vpq train_push_o[113]
-hlv_unit_output hlv_vpq train_push_o[114]
-hlv_unit_output hlv_vpq train_push_o[115]
-hlv_unit_output hlv_vpq train_push_o[116]
-hlv_unit_output hlv_vpq train_push_o[117]
-hlv_unit_output hlv_vpq train_push_o[118]
-hlv_unit_output hlv_vpq train_push_o[119]
-hlv_unit_output hlv_vpq train_push_o[120]
-hlv_unit_output hlv_vpq train_push_o[121]
-hlv_unit_output hlv_vpq train_push_o[122]
-hlv_unit_output hlv_vpq train_push_o[123]
-hlv_unit_output hlv_vpq train_push_o[124]
-hlv_unit_output hlv_vpq train_push_o[125]
-hlv_unit_output hlv_vpq train_push_o[126]
-hlv_unit_output hlv_vpq train_push_o[127]
-hlv_unit_output hlv_vpq train_push_o[128]
-hlv_unit_output hlv_vpq train_push_o[129]
-hlv_unit_output hlv_vpq train_push_o[130]
-hlv_unit_output hlv_vpq train_push_o[131]
-hlv_unit_output hlv_vpq train_push_o[132]
-hlv_unit_output hlv_vpq train_push_o[133]
-hlv_unit_output hlv_vpq train_push_o[134]
-hlv_unit_output hlv_vpq train_push_o[135]
-hlv_unit_output hlv_vpq train_push_o[136]
-hlv_unit_output hlv_vpq train_push_o[137]
-hlv_unit_output hlv_vpq train_push_o[138]
-hlv_unit_output hlv_vpq train_push_o[139]
-hlv_unit_output hlv_vpq train_push_o[140]
-hlv_unit_output hlv_vpq train_push_o[141]
-hlv_unit_output hlv_vpq train_push_o[142]
-hlv_unit_output hlv_vpq train_push_o[143]
-hlv_unit_output hlv_vpq train_push_o[144]
-hlv_unit_output hlv_vpq train_push_o[145]
-hlv_unit_output hlv_vpq train_push_o[146]
-hlv_unit_output hlv_vpq train_push_o[147]
-hlv_unit_output hlv_vpq train_push_o[148]
-hlv_unit_output hlv_vpq train_push_o[149]
-hlv_unit_output hlv_vpq train_push_o[150]
-hlv_unit_output hlv_vpq train_push_o[151]
-hlv_unit_output hlv_vpq train_push_o[152]
-hlv_unit_output hlv_vpq train_push_o[153]
-hlv_unit_output hlv_vpq train_push_o[154]
-hlv_unit_output hlv_vpq train_push_o[155]
-hlv_unit_output hlv_vpq train_push_o[156]
-hlv_unit_output hlv_vpq train_push_o[157]
-hlv_unit_output hlv_vpq train_push_o[158]
-hlv_unit_output hlv_vpq train_push_o[159]
-hlv_unit_output hlv_vpq train_push_o[160]
-hlv_unit_output hlv_vpq train_push_o[161]
-hlv_unit_output hlv_vpq train_push_o[162]
-hlv_unit_output hlv_vpq train_push_o[163]
-hlv_unit_output hlv_vpq train_push_o[164]
-hlv_unit_output hlv_vpq train_push_o[165]
-hlv_unit_output hlv_vpq train_push_o[166]
-hlv_unit_output hlv_vpq train_push_o[167]
-hlv_unit_output hlv_vpq train_push_o[168]
-hlv_unit_output hlv_vpq train_push_o[169]
-hlv_unit_output hlv_vpq train_push_o[170]
-hlv_unit_output hlv_vpq train_push_o[171]
-hlv_unit_output hlv_vpq train_push_o[172]
-hlv_unit_output hlv_vpq train_push_o[173]
-hlv_unit_output hlv_vpq train_push_o[174]
-hlv_unit_output hlv_vpq train_push_o[175]
-hlv_unit_output hlv_vpq train_push_o[176]
-hlv_unit_output hlv_vpq train_push_o[177]
-hlv_unit_output hlv_vpq train_push_o[178]
-hlv_unit_output hlv_vpq train_push_o[179]
-hlv_unit_output hlv_vpq train_push_o[180]
-hlv_unit_output hlv_vpq train_push_o[181]
-hlv_unit_output hlv_vpq train_push_o[182]
-hlv_unit_output hlv_vpq train_push_o[183]
-hlv_unit_output hlv_vpq train_push_o[184]
-hlv_unit_output hlv_vpq train_push_o[185]
-hlv_unit_output hlv_vpq train_push_o[186]
-hlv_unit_output hlv_vpq train_push_o[187]
-hlv_unit_output hlv_vpq train_push_o[188]
-hlv_unit_output hlv_vpq train_push_o[189]
-hlv_unit_output hlv_vpq train_push_o[190]
-hlv_unit_output hlv_vpq train_push_o[191]
-hlv_unit_output hlv_vpq train_push_o[193]
-hlv_unit_output hlv_vpq view_o[0]
-hlv_unit_output hlv_vpq view_o[1]
-hlv_unit_output hlv_vpq view_o[2]
-hlv_unit_output hlv_vpq view_o[3]
-hlv_unit_output hlv_vpq view_o[4]
-hlv_unit_output hlv_vpq view_o[5]
-hlv_unit_output hlv_vpq view_o[6]
-hlv_unit_output hlv_vpq view_o[7]
-hlv_unit_output hlv_vpq view_o[8]
-hlv_unit_output hlv_vpq view_o[9]
-hlv_unit_output hlv_vpq view_o[10]
-hlv_unit_output hlv_vpq view_o[11]
-hlv_unit_output hlv_vpq view_o[12]
-hlv_unit_output hlv_vpq view_o[13]
-hlv_unit_output hlv_vpq view_o[14]
-hlv_unit_output hlv_vpq view_o[15]
-hlv_unit_output hlv_vpq view_o[16]
-hlv_unit_output hlv_vpq view_o[17]
-hlv_unit_output hlv_vpq view_o[18]
-hlv_unit_output hlv_vpq view_o[19]
-hlv_unit_output hlv_vpq view_o[20]
-hlv_unit_output hlv_vpq view_o[21]
-hlv_unit_output hlv_vpq view_o[22]
-hlv_unit_output hlv_vpq view_o[23]
-hlv_unit_output hlv_vpq view_o[24]
-hlv_unit_output hlv_vpq view_o[25]
-hlv_unit_output hlv_vpq view_o[26]
-hlv_unit_output hlv_vpq view_o[27]
-hlv_unit_output hlv_vpq view_o[28]
-hlv_unit_output hlv_vpq view_o[29]
-hlv_unit_output hlv_vpq view_o[30]
-hlv_unit_output hlv_vpq view_o[31]
-hlv_unit_output hlv_vpq view_o[32]
-hlv_unit_output hlv_vpq view_o[33]
-hlv_unit_output hlv_vpq view_o[34]
-hlv_unit_output hlv_vpq view_o[35]
-hlv_unit_output hlv_vpq view_o[36]
-hlv_unit_output hlv_vpq view_o[37]
-hlv_unit_output hlv_vpq view_o[38]
-hlv_unit_output hlv_vpq view_o[39]
-hlv_unit_output hlv_vpq view_o[40]
-hlv_unit_output hlv_vpq view_o[41]
-hlv_unit_output hlv_vpq view_o[42]
-hlv_unit_output hlv_vpq view_o[43]
-hlv_unit_output hlv_vpq view_o[44]
-hlv_unit_output hlv_vpq view_o[45]
-hlv_unit_output hlv_vpq view_o[46]
-hlv_unit_output hlv_vpq view_o[47]
-hlv_unit_output hlv_vpq view_o[48]
-hlv_unit_output hlv_vpq view_o[49]
-hlv_unit_output hlv_vpq view_o[50]
-hlv_unit_output hlv_vpq view_o[51]
-hlv_unit_output hlv_vpq view_o[52]
-hlv_unit_output hlv_vpq view_o[53]
-hlv_unit_output hlv_vpq view_o[54]
-hlv_unit_output hlv_vpq view_o[55]
-hlv_unit_output hlv_vpq view_o[56]
-hlv_unit_output hlv_vpq view_o[57]
-hlv_unit_output hlv_vpq view_o[58]
-hlv_unit_output hlv_vpq view_o[59]
-hlv_unit_output hlv_vpq view_o[60]
-hlv_unit_output hlv_vpq view_o[61]
-hlv_unit_output hlv_vpq view_o[62]
-hlv_unit_output hlv_vpq view_o[63]
-hlv_unit_output hlv_vpq view_o[64]
-hlv_unit_output hlv_vpq view_o[65]
-hlv_unit_output hlv_vpq view_o[66]
-hlv_unit_output hlv_vpq view_o[67]
-hlv_unit_output hlv_vpq view_o[68]
-hlv_unit_output hlv_vpq view_o[69]
-hlv_unit_output hlv_vpq view_o[70]
-hlv_unit_output hlv_vpq view_o[71]
-hlv_unit_output hlv_vpq view_o[72]
-hlv_unit_output hlv_vpq view_o[73]
-hlv_unit_output hlv_vpq view_o[75]
-hlv_unit_output hlv_vpq view_o[76]
-hlv_unit_output hlv_vpq view_o[77]
-hlv_unit_output hlv_vpq view_o[78]
-hlv_unit_output hlv_vpq view_o[79]
-hlv_unit_output hlv_vpq view_o[80]
-hlv_unit_output hlv_vpq view_o[81]
-hlv_unit_output hlv_vpq view_o[82]
-hlv_unit_output hlv_vpq view_o[83]
-hlv_unit_output hlv_vpq view_o[84]
-hlv_unit_output hlv_vpq view_o[85]
-hlv_unit_output hlv_vpq view_o[86]
-hlv_unit_output hlv_vpq view_o[87]
-hlv_unit_output hlv_vpq view_o[88]
-hlv_unit_output hlv_vpq view_o[89]
-hlv_unit_output hlv_vpq view_o[90]
-hlv_unit_output hlv_vpq view_o[91]
-hlv_unit_output hlv_vpq view_o[92]
-hlv_unit_output hlv_vpq view_o[93]
-hlv_unit_output hlv_vpq view_o[94]
-hlv_unit_output hlv_vpq view_o[95]
-hlv_unit_output hlv_vpq view_o[96]
-hlv_unit_output hlv_vpq view_o[97]
-hlv_unit_output hlv_vpq view_o[98]
-hlv_unit_output hlv_vpq view_o[99]
-hlv_unit_output hlv_vpq view_o[100]
-hlv_unit_output hlv_vpq view_o[101]
-hlv_unit_output hlv_vpq view_o[102]
-hlv_unit_output hlv_vpq view_o[103]
-hlv_unit_output hlv_vpq view_o[104]
-hlv_unit_output hlv_vpq view_o[105]
-hlv_unit_output hlv_vpq view_o[106]
-hlv_unit_output hlv_vpq view_o[107]
-hlv_unit_output hlv_vpq view_o[108]
-hlv_unit_output hlv_vpq view_o[109]
-hlv_unit_output hlv_vpq view_o[110]
-hlv_unit_output hlv_vpq view_o[111]
-hlv_unit_output hlv_vpq view_o[112]
-hlv_unit_output hlv_vpq view_o[113]
-hlv_unit_output hlv_vpq view_o[114]
-hlv_unit_output hlv_vpq view_o[115]
-hlv_unit_output hlv_vpq view_o[116]
-hlv_unit_output hlv_vpq view_o[117]
-hlv_unit_output hlv_vpq view_o[118]
-hlv_unit_output hlv_vpq view_o[119]
-hlv_unit_output hlv_vpq view_o[120]
-hlv_unit_output hlv_vpq view_o[121]
-hlv_unit_output hlv_vpq view_o[122]
-hlv_unit_output hlv_vpq view_o[123]
-hlv_unit_output hlv_vpq view_o[124]
-hlv_unit_output hlv_vpq view_o[125]
-hlv_unit_output hlv_vpq view_o[126]
-hlv_unit_output hlv_vpq view_o[127]
-hlv_unit_output hlv_vpq view_o[128]
-hlv_unit_output hlv_vpq view_o[129]
-hlv_unit_output hlv_vpq view_o[130]
-hlv_unit_output hlv_vpq view_o[131]
-hlv_unit_output hlv_vpq view_o[132]
-hlv_unit_output hlv_vpq view_o[133]
-hlv_unit_output hlv_vpq view_o[134]
-hlv_unit_output hlv_vpq view_o[135]
-hlv_unit_output hlv_vpq view_o[136]
-hlv_unit_output hlv_vpq view_o[137]
-hlv_unit_output hlv_vpq view_o[138]
-hlv_unit_output hlv_vpq view_o[139]
-hlv_unit_output hlv_vpq view_o[140]
-hlv_unit_output hlv_vpq view_o[141]
-hlv_unit_output hlv_vpq view_o[142]
-hlv_unit_output hlv_vpq view_o[143]
-hlv_unit_output hlv_vpq view_o[144]
-hlv_unit_output hlv_vpq view_o[145]
-hlv_unit_output hlv_vpq view_o[146]
-hlv_unit_output hlv_vpq view_o[147]
-hlv_unit_output hlv_vpq view_o[148]
-hlv_unit_output hlv_vpq view_o[149]
-hlv_unit_output hlv_vpq view_o[151]
-hlv_unit_output hlv_vpq view_o[152]
-hlv_unit_output hlv_vpq view_o[153]
-hlv_unit_output hlv_vpq view_o[154]
-hlv_unit_output hlv_vpq view_o[155]
-hlv_unit_output hlv_vpq view_o[156]
-hlv_unit_output hlv_vpq view_o[157]
-hlv_unit_output hlv_vpq view_o[158]
-hlv_unit_output hlv_vpq view_o[159]
-hlv_unit_output hlv_vpq view_o[160]
-hlv_unit_output hlv_vpq view_o[161]
-hlv_unit_output hlv_vpq view_o[162]
-hlv_unit_output hlv_vpq view_o[163]
-hlv_unit_output hlv_vpq view_o[164]
-hlv_unit_output hlv_vpq view_o[165]
-hlv_unit_output hlv_vpq view_o[166]
-hlv_unit_output hlv_vpq view_o[167]
-hlv_unit_output hlv_vpq view_o[168]
-hlv_unit_output hlv_vpq view_o[169]
-hlv_unit_output hlv_vpq view_o[170]
-hlv_unit_output hlv_vpq view_o[171]
-hlv_unit_output hlv_vpq view_o[172]
-hlv_unit_output hlv_vpq view_o[173]
-hlv_unit_output hlv_vpq view_o[174]
-hlv_unit_output hlv_vpq view_o[175]
-hlv_unit_output hlv_vpq view_o[176]
-hlv_unit_output hlv_vpq view_o[177]
-hlv_unit_output hlv_vpq view_o[178]
-hlv_unit_output hlv_vpq view_o[179]
-hlv_unit_output hlv_vpq view_o[180]
-hlv_unit_output hlv_vpq view_o[181]
-hlv_unit_output hlv_vpq view_o[182]
-hlv_unit_output hlv_vpq view_o[183]
-hlv_unit_output hlv_vpq view_o[184]
-hlv_unit_output hlv_vpq view_o[185]
-hlv_unit_output hlv_vpq view_o[186]
-hlv_unit_output hlv_vpq view_o[187]
-hlv_unit_output hlv_vpq view_o[188]
-hlv_unit_output hlv_vpq view_o[189]
-hlv_unit_output hlv_vpq view_o[190]
-hlv_unit_output hlv_vpq view_o[191]
-hlv_unit_output hlv_vpq view_o[192]
-hlv_unit_output hlv_vpq view_o[193]
-hlv_unit_output hlv_vpq view_o[194]
-hlv_unit_output hlv_vpq view_o[195]
-hlv_unit_output hlv_vpq view_o[196]
-hlv_unit_output hlv_vpq view_o[197]
-hlv_unit_output hlv_vpq view_o[198]
-hlv_unit_output hlv_vpq view_o[199]
-hlv_unit_output hlv_vpq view_o[200]
-hlv_unit_output hlv_vpq view_o[201]
-hlv_unit_output hlv_vpq view_o[202]
-hlv_unit_output hlv_vpq view_o[203]
-hlv_unit_output hlv_vpq view_o[204]
-hlv_unit_output hlv_vpq view_o[205]
-hlv_unit_output hlv_vpq view_o[206]
-hlv_unit_output hlv_vpq view_o[207]
-hlv_unit_output hlv_vpq view_o[208]
-hlv_unit_output hlv_vpq view_o[209]
-hlv_unit_output hlv_vpq view_o[210]
-hlv_unit_output hlv_vpq view_o[211]
-hlv_unit_output hlv_vpq view_o[212]
-hlv_unit_output hlv_vpq view_o[213]
-hlv_unit_output hlv_vpq view_o[214]
-hlv_unit_output hlv_vpq view_o[215]
-hlv_unit_output hlv_vpq view_o[216]
-hlv_unit_output hlv_vpq view_o[217]
-hlv_unit_output hlv_vpq view_o[218]
-hlv_unit_output hlv_vpq view_o[219]
-hlv_unit_output hlv_vpq view_o[220]
-hlv_unit_output hlv_vpq view_o[221]
-hlv_unit_output hlv_vpq view_o[222]
-hlv_unit_output hlv_vpq view_o[223]
-hlv_unit_output hlv_vpq view_o[224]
-hlv_unit_output hlv_vpq view_o[225]
-hlv_unit_output hlv_vpq view_o[227]
-hlv_unit_input hlv_vpq wb_i[0]
-hlv_unit_input hlv_vpq wb_i[1]
-hlv_unit_input hlv_vpq wb_i[2]
-hlv_unit_input hlv_vpq wb_i[3]
-hlv_unit_input hlv_vpq wb_i[4]
-hlv_unit_input hlv_vpq wb_i[5]
-hlv_unit_input hlv_vpq wb_i[6]
-hlv_unit_input hlv_vpq wb_i[7]
-hlv_unit_input hlv_vpq wb_i[8]
-hlv_unit_input hlv_vpq wb_i[9]
-hlv_unit_input hlv_vpq wb_i[10]
-hlv_unit_input hlv_vpq wb_i[11]
-hlv_unit_input hlv_vpq wb_i[12]
-hlv_unit_input hlv_vpq wb_i[13]
-hlv_unit_input hlv_vpq wb_i[14]
-hlv_unit_input hlv_vpq wb_i[15]
-hlv_unit_input hlv_vpq wb_i[16]
-hlv_unit_input hlv_vpq wb_i[17]
-hlv_unit_input hlv_vpq wb_i[18]
-hlv_unit_input hlv_vpq wb_i[19]
-hlv_unit_input hlv_vpq wb_i[20]
-hlv_unit_input hlv_vpq wb_i[21]
-hlv_unit_input hlv_vpq wb_i[22]
-hlv_unit_input hlv_vpq wb_i[23]
-hlv_unit_input hlv_vpq wb_i[24]
-hlv_unit_input hlv_vpq wb_i[25]
-hlv_unit_input hlv_vpq wb_i[26]
-hlv_unit_input hlv_vpq wb_i[27]
-hlv_unit_input hlv_vpq wb_i[28]
-hlv_unit_input hlv_vpq wb_i[29]
-hlv_unit_input hlv_vpq wb_i[30]
-hlv_unit_input hlv_vpq wb_i[31]
-hlv_unit_input hlv_vpq wb_i[32]
-hlv_unit_input hlv_vpq wb_i[33]
-hlv_unit_input hlv_vpq wb_i[34]
-hlv_unit_input hlv_vpq wb_i[35]
-hlv_unit_input hlv_vpq wb_i[36]
-hlv_unit_input hlv_vpq wb_i[37]
-hlv_unit_input hlv_vpq wb_i[38]
-hlv_unit_input hlv_vpq wb_i[39]
-hlv_unit_input hlv_vpq wb_i[40]
-hlv_unit_input hlv_vpq wb_i[41]
-hlv_unit_input hlv_vpq wb_i[42]
-hlv_unit_input hlv_vpq wb_i[43]
-hlv_unit_input hlv_vpq wb_i[44]
-hlv_unit_input hlv_vpq wb_i[45]
-hlv_unit_input hlv_vpq wb_i[46]
-hlv_unit_input hlv_vpq wb_i[47]
-hlv_unit_input hlv_vpq wb_i[48]
-hlv_unit_input hlv_vpq wb_i[49]
-hlv_unit_input hlv_vpq wb_i[50]
-hlv_unit_input hlv_vpq wb_i[51]
-hlv_unit_input hlv_vpq wb_i[52]
-hlv_unit_input hlv_vpq wb_i[53]
-hlv_unit_input hlv_vpq wb_i[54]
-hlv_unit_input hlv_vpq wb_i[55]
-hlv_unit_input hlv_vpq wb_i[56]
-hlv_unit_input hlv_vpq wb_i[57]
-hlv_unit_input hlv_vpq wb_i[58]
-hlv_unit_input hlv_vpq wb_i[59]
-hlv_unit_input hlv_vpq wb_i[60]
-hlv_unit_input hlv_vpq wb_i[61]
-hlv_unit_input hlv_vpq wb_i[62]
-hlv_unit_input hlv_vpq wb_i[63]
-hlv_unit_input hlv_vpq wb_i[64]
-hlv_unit_input hlv_vpq wb_i[71]
-hlv_unit_input hlv_vpq wb_i[72]
-hlv_unit_input hlv_vpq wb_i[73]
-hlv_unit_input hlv_vpq wb_i[74]
-hlv_unit_input hlv_vpq wb_i[75]
-hlv_unit_input hlv_vpq wb_i[76]
-hlv_unit_input hlv_vpq wb_i[77]
-hlv_unit_input hlv_vpq wb_i[78]
-hlv_unit_input hlv_vpq wb_i[79]
-hlv_unit_input hlv_vpq wb_i[80]
-hlv_unit_input hlv_vpq wb_i[81]
-hlv_unit_input hlv_vpq wb_i[82]
-hlv_unit_input hlv_vpq wb_i[83]
-hlv_unit_input hlv_vpq wb_i[84]
-hlv_unit_input hlv_vpq wb_i[85]
-hlv_unit_input hlv_vpq wb_i[86]
-hlv_unit_input hlv_vpq wb_i[87]
-hlv_unit_input hlv_vpq wb_i[88]
-hlv_unit_input hlv_vpq wb_i[89]
-hlv_unit_input hlv_vpq wb_i[90]
-hlv_unit_input hlv_vpq wb_i[91]
-hlv_unit_input hlv_vpq wb_i[92]
-hlv_unit_input hlv_vpq wb_i[93]
-hlv_unit_input hlv_vpq wb_i[94]
-hlv_unit_input hlv_vpq wb_i[95]
-hlv_unit_input hlv_vpq wb_i[96]
-hlv_unit_input hlv_vpq wb_i[97]
-hlv_unit_input hlv_vpq wb_i[98]
-hlv_unit_input hlv_vpq wb_i[99]
-hlv_unit_input hlv_vpq wb_i[100]
-hlv_unit_input hlv_vpq wb_i[101]
-hlv_unit_input hlv_vpq wb_i[102]
-hlv_unit_input hlv_vpq wb_i[103]
-hlv_unit_input hlv_vpq wb_i[104]
-hlv_unit_input hlv_vpq wb_i[105]
-hlv_unit_input hlv_vpq wb_i[106]
-hlv_unit_input hlv_vpq wb_i[107]
-hlv_unit_input hlv_vpq wb_i[108]
-hlv_unit_input hlv_vpq wb_i[109]
-hlv_unit_input hlv_vpq wb_i[110]
-hlv_unit_input hlv_vpq wb_i[111]
-hlv_unit_input hlv_vpq wb_i[112]
-hlv_unit_input hlv_vpq wb_i[113]
-hlv_unit_input hlv_vpq wb_i[114]
-hlv_unit_input hlv_vpq wb_i[115]
-hlv_unit_input hlv_vpq wb_i[116]
-hlv_unit_input hlv_vpq wb_i[117]
-hlv_unit_input hlv_vpq wb_i[118]
-hlv_unit_input hlv_vpq wb_i[119]
-hlv_unit_input hlv_vpq wb_i[120]
-hlv_unit_input hlv_vpq wb_i[121]
-hlv_unit_input hlv_vpq wb_i[122]
-hlv_unit_input hlv_vpq wb_i[123]
-hlv_unit_input hlv_vpq wb_i[124]
-hlv_unit_input hlv_vpq wb_i[125]
-hlv_unit_input hlv_vpq wb_i[126]
-hlv_unit_input hlv_vpq wb_i[127]
-hlv_unit_input hlv_vpq wb_i[128]
-hlv_unit_input hlv_vpq wb_i[129]
-hlv_unit_input hlv_vpq wb_i[130]
-hlv_unit_input hlv_vpq wb_i[131]
-hlv_unit_input hlv_vpq wb_i[132]
-hlv_unit_input hlv_vpq wb_i[133]
-hlv_unit_input hlv_vpq wb_i[134]
-hlv_unit_input hlv_vpq wb_i[135]
-hlv_unit_input hlv_vpq wb_i[136]
-hlv_unit_input hlv_vpq wb_i[143]
-hlv_unit_input hlv_vpq wb_i[144]
-hlv_unit_input hlv_vpq wb_i[145]
-hlv_unit_input hlv_vpq wb_i[146]
-hlv_unit_input hlv_vpq wb_i[147]
-hlv_unit_input hlv_vpq wb_i[148]
-hlv_unit_input hlv_vpq wb_i[149]
-hlv_unit_input hlv_vpq wb_i[150]
-hlv_unit_input hlv_vpq wb_i[151]
-hlv_unit_input hlv_vpq wb_i[152]
-hlv_unit_input hlv_vpq wb_i[153]
-hlv_unit_input hlv_vpq wb_i[154]
-hlv_unit_input hlv_vpq wb_i[155]
-hlv_unit_input hlv_vpq wb_i[156]
-hlv_unit_input hlv_vpq wb_i[157]
-hlv_unit_input hlv_vpq wb_i[158]
-hlv_unit_input hlv_vpq wb_i[159]
-hlv_unit_input hlv_vpq wb_i[160]
-hlv_unit_input hlv_vpq wb_i[161]
-hlv_unit_input hlv_vpq wb_i[162]
-hlv_unit_input hlv_vpq wb_i[163]
-hlv_unit_input hlv_vpq wb_i[164]
-hlv_unit_input hlv_vpq wb_i[165]
-hlv_unit_input hlv_vpq wb_i[166]
-hlv_unit_input hlv_vpq wb_i[167]
-hlv_unit_input hlv_vpq wb_i[168]
-hlv_unit_input hlv_vpq wb_i[169]
-hlv_unit_input hlv_vpq wb_i[170]
-hlv_unit_input hlv_vpq wb_i[171]
-hlv_unit_input hlv_vpq wb_i[172]
-hlv_unit_input hlv_vpq wb_i[173]
-hlv_unit_input hlv_vpq wb_i[174]
-hlv_unit_input hlv_vpq wb_i[175]
-hlv_unit_input hlv_vpq wb_i[176]
-hlv_unit_input hlv_vpq wb_i[177]
-hlv_unit_input hlv_vpq wb_i[178]
-hlv_unit_input hlv_vpq wb_i[179]
-hlv_unit_input hlv_vpq wb_i[180]
-hlv_unit_input hlv_vpq wb_i[181]
-hlv_unit_input hlv_vpq wb_i[182]
-hlv_unit_input hlv_vpq wb_i[183]
-hlv_unit_input hlv_vpq wb_i[184]
-hlv_unit_input hlv_vpq wb_i[185]
-hlv_unit_input hlv_vpq wb_i[186]
-hlv_unit_input hlv_vpq wb_i[187]
-hlv_unit_input hlv_vpq wb_i[188]
-hlv_unit_input hlv_vpq wb_i[189]
-hlv_unit_input hlv_vpq wb_i[190]
-hlv_unit_input hlv_vpq wb_i[191]
-hlv_unit_input hlv_vpq wb_i[192]
-hlv_unit_input hlv_vpq wb_i[193]
-hlv_unit_input hlv_vpq wb_i[194]
-hlv_unit_input hlv_vpq wb_i[195]
-hlv_unit_input hlv_vpq wb_i[196]
-hlv_unit_input hlv_vpq wb_i[197]
-hlv_unit_input hlv_vpq wb_i[198]
-hlv_unit_input hlv_vpq wb_i[199]
-hlv_unit_input hlv_vpq wb_i[200]
-hlv_unit_input hlv_vpq wb_i[201]
-hlv_unit_input hlv_vpq wb_i[202]
-hlv_unit_input hlv_vpq wb_i[203]
-hlv_unit_input hlv_vpq wb_i[204]
-hlv_unit_input hlv_vpq wb_i[205]
-hlv_unit_input hlv_vpq wb_i[206]
-hlv_unit_input hlv_vpq wb_i[207]
-hlv_unit_input hlv_vpq wb_i[208]
-hlv_unit_input hlv_vpq wb_i[215]
+hlv_unit_output hlv_vpq idx_o[3]
+hlv_unit_output hlv_vpq idx_o[4]
+hlv_unit_output hlv_vpq idx_o[5]
+hlv_unit_output hlv_vpq idx_o[9]
+hlv_unit_output hlv_vpq idx_o[10]
+hlv_unit_output hlv_vpq idx_o[11]
+hlv_unit_output hlv_vpq idx_o[15]
+hlv_unit_output hlv_vpq idx_o[16]
+hlv_unit_output hlv_vpq idx_o[17]
+hlv_unit_input hlv_vpq result_i[0]
+hlv_unit_input hlv_vpq result_i[1]
+hlv_unit_input hlv_vpq result_i[2]
+hlv_unit_input hlv_vpq result_i[3]
+hlv_unit_input hlv_vpq result_i[4]
+hlv_unit_input hlv_vpq result_i[5]
+hlv_unit_input hlv_vpq result_i[6]
+hlv_unit_input hlv_vpq result_i[7]
+hlv_unit_input hlv_vpq result_i[8]
+hlv_unit_input hlv_vpq result_i[9]
+hlv_unit_input hlv_vpq result_i[10]
+hlv_unit_input hlv_vpq result_i[11]
+hlv_unit_input hlv_vpq result_i[12]
+hlv_unit_input hlv_vpq result_i[13]
+hlv_unit_input hlv_vpq result_i[14]
+hlv_unit_input hlv_vpq result_i[15]
+hlv_unit_input hlv_vpq result_i[16]
+hlv_unit_input hlv_vpq result_i[17]
+hlv_unit_input hlv_vpq result_i[18]
+hlv_unit_input hlv_vpq result_i[19]
+hlv_unit_input hlv_vpq result_i[20]
+hlv_unit_input hlv_vpq result_i[21]
+hlv_unit_input hlv_vpq result_i[22]
+hlv_unit_input hlv_vpq result_i[23]
+hlv_unit_input hlv_vpq result_i[24]
+hlv_unit_input hlv_vpq result_i[25]
+hlv_unit_input hlv_vpq result_i[26]
+hlv_unit_input hlv_vpq result_i[27]
+hlv_unit_input hlv_vpq result_i[28]
+hlv_unit_input hlv_vpq result_i[29]
+hlv_unit_input hlv_vpq result_i[30]
+hlv_unit_input hlv_vpq result_i[31]
+hlv_unit_input hlv_vpq result_i[32]
+hlv_unit_input hlv_vpq result_i[33]
+hlv_unit_input hlv_vpq result_i[34]
+hlv_unit_input hlv_vpq result_i[35]
+hlv_unit_input hlv_vpq result_i[36]
+hlv_unit_input hlv_vpq result_i[37]
+hlv_unit_input hlv_vpq result_i[38]
+hlv_unit_input hlv_vpq result_i[39]
+hlv_unit_input hlv_vpq result_i[40]
+hlv_unit_input hlv_vpq result_i[41]
+hlv_unit_input hlv_vpq result_i[42]
+hlv_unit_input hlv_vpq result_i[43]
+hlv_unit_input hlv_vpq result_i[44]
+hlv_unit_input hlv_vpq result_i[45]
+hlv_unit_input hlv_vpq result_i[46]
+hlv_unit_input hlv_vpq result_i[47]
+hlv_unit_input hlv_vpq result_i[48]
+hlv_unit_input hlv_vpq result_i[49]
+hlv_unit_input hlv_vpq result_i[50]
+hlv_unit_input hlv_vpq result_i[51]
+hlv_unit_input hlv_vpq result_i[52]
+hlv_unit_input hlv_vpq result_i[53]
+hlv_unit_input hlv_vpq result_i[54]
+hlv_unit_input hlv_vpq result_i[55]
+hlv_unit_input hlv_vpq result_i[56]
+hlv_unit_input hlv_vpq result_i[57]
+hlv_unit_input hlv_vpq result_i[58]
+hlv_unit_input hlv_vpq result_i[59]
+hlv_unit_input hlv_vpq result_i[60]
+hlv_unit_input hlv_vpq result_i[61]
+hlv_unit_input hlv_vpq result_i[62]
+hlv_unit_input hlv_vpq result_i[63]
+hlv_unit_input hlv_vpq result_i[64]
+hlv_unit_input hlv_vpq result_i[65]
+hlv_unit_input hlv_vpq result_i[66]
+hlv_unit_input hlv_vpq result_i[67]
+hlv_unit_input hlv_vpq result_i[68]
+hlv_unit_input hlv_vpq result_i[69]
+hlv_unit_input hlv_vpq result_i[70]
+hlv_unit_input hlv_vpq result_i[71]
+hlv_unit_input hlv_vpq result_i[72]
+hlv_unit_input hlv_vpq result_i[73]
+hlv_unit_input hlv_vpq result_i[74]
+hlv_unit_input hlv_vpq result_i[75]
+hlv_unit_input hlv_vpq result_i[76]
+hlv_unit_input hlv_vpq result_i[77]
+hlv_unit_input hlv_vpq result_i[79]
+hlv_unit_input hlv_vpq result_i[80]
+hlv_unit_input hlv_vpq result_i[81]
+hlv_unit_input hlv_vpq result_i[82]
+hlv_unit_input hlv_vpq result_i[83]
+hlv_unit_input hlv_vpq result_i[84]
+hlv_unit_input hlv_vpq result_i[85]
+hlv_unit_input hlv_vpq result_i[86]
+hlv_unit_input hlv_vpq result_i[87]
+hlv_unit_input hlv_vpq result_i[88]
+hlv_unit_input hlv_vpq result_i[89]
+hlv_unit_input hlv_vpq result_i[90]
+hlv_unit_input hlv_vpq result_i[91]
+hlv_unit_input hlv_vpq result_i[92]
+hlv_unit_input hlv_vpq result_i[93]
+hlv_unit_input hlv_vpq result_i[94]
+hlv_unit_input hlv_vpq result_i[95]
+hlv_unit_input hlv_vpq result_i[96]
+hlv_unit_input hlv_vpq result_i[97]
+hlv_unit_input hlv_vpq result_i[98]
+hlv_unit_input hlv_vpq result_i[99]
+hlv_unit_input hlv_vpq result_i[100]
+hlv_unit_input hlv_vpq result_i[101]
+hlv_unit_input hlv_vpq result_i[102]
+hlv_unit_input hlv_vpq result_i[103]
+hlv_unit_input hlv_vpq result_i[104]
+hlv_unit_input hlv_vpq result_i[105]
+hlv_unit_input hlv_vpq result_i[106]
+hlv_unit_input hlv_vpq result_i[107]
+hlv_unit_input hlv_vpq result_i[108]
+hlv_unit_input hlv_vpq result_i[109]
+hlv_unit_input hlv_vpq result_i[110]
+hlv_unit_input hlv_vpq result_i[111]
+hlv_unit_input hlv_vpq result_i[112]
+hlv_unit_input hlv_vpq result_i[113]
+hlv_unit_input hlv_vpq result_i[114]
+hlv_unit_input hlv_vpq result_i[115]
+hlv_unit_input hlv_vpq result_i[116]
+hlv_unit_input hlv_vpq result_i[117]
+hlv_unit_input hlv_vpq result_i[118]
+hlv_unit_input hlv_vpq result_i[119]
+hlv_unit_input hlv_vpq result_i[120]
+hlv_unit_input hlv_vpq result_i[121]
+hlv_unit_input hlv_vpq result_i[122]
+hlv_unit_input hlv_vpq result_i[123]
+hlv_unit_input hlv_vpq result_i[124]
+hlv_unit_input hlv_vpq result_i[125]
+hlv_unit_input hlv_vpq result_i[126]
+hlv_unit_input hlv_vpq result_i[127]
+hlv_unit_input hlv_vpq result_i[128]
+hlv_unit_input hlv_vpq result_i[129]
+hlv_unit_input hlv_vpq result_i[130]
+hlv_unit_input hlv_vpq result_i[131]
+hlv_unit_input hlv_vpq result_i[132]
+hlv_unit_input hlv_vpq result_i[133]
+hlv_unit_input hlv_vpq result_i[134]
+hlv_unit_input hlv_vpq result_i[135]
+hlv_unit_input hlv_vpq result_i[136]
+hlv_unit_input hlv_vpq result_i[137]
+hlv_unit_input hlv_vpq result_i[138]
+hlv_unit_input hlv_vpq result_i[139]
+hlv_unit_input hlv_vpq result_i[140]
+hlv_unit_input hlv_vpq result_i[141]
+hlv_unit_input hlv_vpq result_i[142]
+hlv_unit_input hlv_vpq result_i[143]
+hlv_unit_input hlv_vpq result_i[144]
+hlv_unit_input hlv_vpq result_i[145]
+hlv_unit_input hlv_vpq result_i[146]
+hlv_unit_input hlv_vpq result_i[147]
+hlv_unit_input hlv_vpq result_i[148]
+hlv_unit_input hlv_vpq result_i[149]
+hlv_unit_input hlv_vpq result_i[150]
+hlv_unit_input hlv_vpq result_i[151]
+hlv_unit_input hlv_vpq result_i[152]
+hlv_unit_input hlv_vpq result_i[153]
+hlv_unit_input hlv_vpq result_i[154]
+hlv_unit_input hlv_vpq result_i[155]
+hlv_unit_input hlv_vpq result_i[156]
+hlv_unit_input hlv_vpq result_i[158]
+hlv_unit_input hlv_vpq result_i[159]
+hlv_unit_input hlv_vpq result_i[160]
+hlv_unit_input hlv_vpq result_i[161]
+hlv_unit_input hlv_vpq result_i[162]
+hlv_unit_input hlv_vpq result_i[163]
+hlv_unit_input hlv_vpq result_i[164]
+hlv_unit_input hlv_vpq result_i[165]
+hlv_unit_input hlv_vpq result_i[166]
+hlv_unit_input hlv_vpq result_i[167]
+hlv_unit_input hlv_vpq result_i[168]
+hlv_unit_input hlv_vpq result_i[169]
+hlv_unit_input hlv_vpq result_i[170]
+hlv_unit_input hlv_vpq result_i[171]
+hlv_unit_input hlv_vpq result_i[172]
+hlv_unit_input hlv_vpq result_i[173]
+hlv_unit_input hlv_vpq result_i[174]
+hlv_unit_input hlv_vpq result_i[175]
+hlv_unit_input hlv_vpq result_i[176]
+hlv_unit_input hlv_vpq result_i[177]
+hlv_unit_input hlv_vpq result_i[178]
+hlv_unit_input hlv_vpq result_i[179]
+hlv_unit_input hlv_vpq result_i[180]
+hlv_unit_input hlv_vpq result_i[181]
+hlv_unit_input hlv_vpq result_i[182]
+hlv_unit_input hlv_vpq result_i[183]
+hlv_unit_input hlv_vpq result_i[184]
+hlv_unit_input hlv_vpq result_i[185]
+hlv_unit_input hlv_vpq result_i[186]
+hlv_unit_input hlv_vpq result_i[187]
+hlv_unit_input hlv_vpq result_i[188]
+hlv_unit_input hlv_vpq result_i[189]
+hlv_unit_input hlv_vpq result_i[190]
+hlv_unit_input hlv_vpq result_i[191]
+hlv_unit_input hlv_vpq result_i[192]
+hlv_unit_input hlv_vpq result_i[193]
+hlv_unit_input hlv_vpq result_i[194]
+hlv_unit_input hlv_vpq result_i[195]
+hlv_unit_input hlv_vpq result_i[196]
+hlv_unit_input hlv_vpq result_i[197]
+hlv_unit_input hlv_vpq result_i[198]
+hlv_unit_input hlv_vpq result_i[199]
+hlv_unit_input hlv_vpq result_i[200]
+hlv_unit_input hlv_vpq result_i[201]
+hlv_unit_input hlv_vpq result_i[202]
+hlv_unit_input hlv_vpq result_i[203]
+hlv_unit_input hlv_vpq result_i[204]
+hlv_unit_input hlv_vpq result_i[205]
+hlv_unit_input hlv_vpq result_i[206]
+hlv_unit_input hlv_vpq result_i[207]
+hlv_unit_input hlv_vpq result_i[208]
+hlv_unit_input hlv_vpq result_i[209]
+hlv_unit_input hlv_vpq result_i[210]
+hlv_unit_input hlv_vpq result_i[211]
+hlv_unit_input hlv_vpq result_i[212]
+hlv_unit_input hlv_vpq result_i[213]
+hlv_unit_input hlv_vpq result_i[214]
+hlv_unit_input hlv_vpq result_i[215]
+hlv_unit_input hlv_vpq result_i[216]
+hlv_unit_input hlv_vpq result_i[217]
+hlv_unit_input hlv_vpq result_i[218]
+hlv_unit_input hlv_vpq result_i[219]
+hlv_unit_input hlv_vpq result_i[220]
+hlv_unit_input hlv_vpq result_i[221]
+hlv_unit_input hlv_vpq result_i[222]
+hlv_unit_input hlv_vpq result_i[223]
+hlv_unit_input hlv_vpq result_i[224]
+hlv_unit_input hlv_vpq result_i[225]
+hlv_unit_input hlv_vpq result_i[226]
+hlv_unit_input hlv_vpq result_i[227]
+hlv_unit_input hlv_vpq result_i[228]
+hlv_unit_input hlv_vpq result_i[229]
+hlv_unit_input hlv_vpq result_i[230]
+hlv_unit_input hlv_vpq result_i[231]
+hlv_unit_input hlv_vpq result_i[232]
+hlv_unit_input hlv_vpq result_i[233]
+hlv_unit_input hlv_vpq result_i[234]
+hlv_unit_input hlv_vpq result_i[235]
+# Hold times of the unit port bits that a block input reaches, in ps
+hlv_hold hlv_conf conf_req_i[45] 313
+hlv_hold hlv_conf conf_req_i[91] 317
+hlv_hold hlv_conf conf_req_i[137] 299
+hlv_hold hlv_conf counter_rd_en_o 380
+hlv_hold hlv_conf counter_rd_row_o 380
+hlv_hold hlv_conf counter_write_i[0] 341
+hlv_hold hlv_conf counter_write_i[1] 341
+hlv_hold hlv_conf counter_write_i[2] 341
+hlv_hold hlv_conf counter_write_i[3] 341
+hlv_hold hlv_conf counter_write_i[4] 341
+hlv_hold hlv_conf counter_write_i[5] 341
+hlv_hold hlv_conf counter_write_i[6] 341
+hlv_hold hlv_conf counter_write_i[7] 341
+hlv_hold hlv_conf counter_write_i[8] 341
+hlv_hold hlv_conf counter_write_i[9] 341
+hlv_hold hlv_conf counter_write_i[10] 341
+hlv_hold hlv_conf counter_write_i[11] 341
+hlv_hold hlv_conf counter_write_i[12] 341
+hlv_hold hlv_conf counter_write_i[13] 341
+hlv_hold hlv_conf counter_write_i[14] 341
+hlv_hold hlv_conf counter_write_i[15] 341
+hlv_hold hlv_conf counter_write_i[16] 341
+hlv_hold hlv_conf counter_write_i[17] 341
+hlv_hold hlv_conf counter_write_i[18] 341
+hlv_hold hlv_conf counter_write_i[19] 341
+hlv_hold hlv_conf counter_write_i[20] 341
+hlv_hold hlv_conf counter_write_i[21] 341
+hlv_hold hlv_conf counter_write_i[22] 341
+hlv_hold hlv_conf counter_write_i[23] 341
+hlv_hold hlv_conf counter_write_i[24] 341
+hlv_hold hlv_conf counter_write_i[25] 341
+hlv_hold hlv_conf counter_write_i[26] 341
+hlv_hold hlv_conf counter_write_i[27] 341
+hlv_hold hlv_conf counter_write_i[28] 341
+hlv_hold hlv_conf counter_write_i[29] 341
+hlv_hold hlv_conf counter_write_i[30] 341
+hlv_hold hlv_conf counter_write_i[31] 341
+hlv_hold hlv_conf counter_write_i[32] 341
+hlv_hold hlv_conf counter_write_i[33] 341
+hlv_hold hlv_conf counter_write_i[34] 341
+hlv_hold hlv_conf counter_write_i[35] 341
+hlv_hold hlv_conf counter_write_i[36] 341
+hlv_hold hlv_conf counter_write_i[37] 341
+hlv_hold hlv_conf counter_write_i[38] 341
+hlv_hold hlv_conf counter_write_i[39] 340
+hlv_hold hlv_conf counter_write_i[40] 317
+hlv_hold hlv_conf counter_write_i[41] 318
+hlv_hold hlv_conf counter_write_i[42] 318
+hlv_hold hlv_conf counter_write_i[43] 318
+hlv_hold hlv_conf counter_write_i[44] 318
+hlv_hold hlv_conf counter_write_i[45] 317
+hlv_hold hlv_conf counter_write_i[46] 318
+hlv_hold hlv_conf counter_write_i[47] 337
+hlv_hold hlv_conf counter_write_i[48] 341
+hlv_hold hlv_conf counter_write_i[49] 341
+hlv_hold hlv_conf counter_write_i[50] 341
+hlv_hold hlv_conf counter_write_i[51] 341
+hlv_hold hlv_conf counter_write_i[52] 340
+hlv_hold hlv_conf counter_write_i[53] 341
+hlv_hold hlv_conf counter_write_i[54] 341
+hlv_hold hlv_conf counter_write_i[55] 341
+hlv_hold hlv_conf counter_write_i[56] 341
+hlv_hold hlv_conf counter_write_i[57] 341
+hlv_hold hlv_conf counter_write_i[58] 341
+hlv_hold hlv_conf counter_write_i[59] 341
+hlv_hold hlv_conf counter_write_i[60] 341
+hlv_hold hlv_conf counter_write_i[61] 341
+hlv_hold hlv_conf counter_write_i[62] 341
+hlv_hold hlv_conf counter_write_i[63] 341
+hlv_hold hlv_conf counter_write_i[64] 341
+hlv_hold hlv_conf counter_write_i[65] 341
+hlv_hold hlv_conf counter_write_i[66] 341
+hlv_hold hlv_conf counter_write_i[67] 341
+hlv_hold hlv_conf counter_write_i[68] 341
+hlv_hold hlv_conf counter_write_i[69] 341
+hlv_hold hlv_conf counter_write_i[70] 341
+hlv_hold hlv_conf counter_write_i[71] 340
+hlv_hold hlv_conf counter_write_i[72] 341
+hlv_hold hlv_conf counter_write_i[73] 341
+hlv_hold hlv_conf counter_write_i[74] 341
+hlv_hold hlv_conf counter_write_i[75] 341
+hlv_hold hlv_conf counter_write_i[76] 341
+hlv_hold hlv_conf counter_write_i[77] 341
+hlv_hold hlv_conf counter_write_i[78] 341
+hlv_hold hlv_conf counter_write_i[79] 341
+hlv_hold hlv_conf counter_write_i[80] 341
+hlv_hold hlv_conf counter_write_i[81] 341
+hlv_hold hlv_conf counter_write_i[82] 341
+hlv_hold hlv_conf counter_write_i[83] 341
+hlv_hold hlv_conf counter_write_i[84] 341
+hlv_hold hlv_conf counter_write_i[85] 341
+hlv_hold hlv_conf counter_write_i[86] 341
+hlv_hold hlv_conf counter_write_i[87] 341
+hlv_hold hlv_conf counter_write_i[88] 316
+hlv_hold hlv_conf counter_write_i[89] 318
+hlv_hold hlv_conf counter_write_i[90] 318
+hlv_hold hlv_conf counter_write_i[91] 318
+hlv_hold hlv_conf counter_write_i[92] 318
+hlv_hold hlv_conf counter_write_i[93] 318
+hlv_hold hlv_conf counter_write_i[94] 318
+hlv_hold hlv_conf counter_write_i[95] 337
+hlv_hold hlv_conf counter_write_i[96] 341
+hlv_hold hlv_conf counter_write_i[97] 341
+hlv_hold hlv_conf counter_write_i[98] 341
+hlv_hold hlv_conf counter_write_i[99] 341
+hlv_hold hlv_conf counter_write_i[100] 340
+hlv_hold hlv_conf counter_write_i[101] 341
+hlv_hold hlv_conf counter_write_i[102] 341
+hlv_hold hlv_conf counter_write_i[103] 341
+hlv_hold hlv_conf counter_write_i[104] 341
+hlv_hold hlv_conf counter_write_i[105] 341
+hlv_hold hlv_conf counter_write_i[106] 341
+hlv_hold hlv_conf counter_write_i[107] 341
+hlv_hold hlv_conf counter_write_i[108] 341
+hlv_hold hlv_conf counter_write_i[109] 341
+hlv_hold hlv_conf counter_write_i[110] 340
+hlv_hold hlv_conf counter_write_i[111] 341
+hlv_hold hlv_conf counter_write_i[112] 341
+hlv_hold hlv_conf counter_write_i[113] 341
+hlv_hold hlv_conf counter_write_i[114] 341
+hlv_hold hlv_conf counter_write_i[115] 341
+hlv_hold hlv_conf counter_write_i[116] 341
+hlv_hold hlv_conf counter_write_i[117] 341
+hlv_hold hlv_conf counter_write_i[118] 340
+hlv_hold hlv_conf counter_write_i[119] 340
+hlv_hold hlv_conf counter_write_i[120] 341
+hlv_hold hlv_conf counter_write_i[121] 341
+hlv_hold hlv_conf counter_write_i[122] 341
+hlv_hold hlv_conf counter_write_i[123] 340
+hlv_hold hlv_conf counter_write_i[124] 340
+hlv_hold hlv_conf counter_write_i[125] 341
+hlv_hold hlv_conf counter_write_i[126] 341
+hlv_hold hlv_conf counter_write_i[127] 341
+hlv_hold hlv_conf counter_write_i[128] 340
+hlv_hold hlv_conf counter_write_i[129] 341
+hlv_hold hlv_conf counter_write_i[130] 340
+hlv_hold hlv_conf counter_write_i[131] 341
+hlv_hold hlv_conf counter_write_i[132] 341
+hlv_hold hlv_conf counter_write_i[133] 340
+hlv_hold hlv_conf counter_write_i[134] 340
+hlv_hold hlv_conf counter_write_i[135] 341
+hlv_hold hlv_conf counter_write_i[136] 317
+hlv_hold hlv_conf counter_write_i[137] 318
+hlv_hold hlv_conf counter_write_i[138] 318
+hlv_hold hlv_conf counter_write_i[139] 318
+hlv_hold hlv_conf counter_write_i[140] 318
+hlv_hold hlv_conf counter_write_i[141] 318
+hlv_hold hlv_conf counter_write_i[142] 318
+hlv_hold hlv_conf counter_write_i[143] 337
+hlv_hold hlv_conf counter_write_i[144] 341
+hlv_hold hlv_conf counter_write_i[145] 341
+hlv_hold hlv_conf counter_write_i[146] 340
+hlv_hold hlv_conf counter_write_i[147] 341
+hlv_hold hlv_conf counter_write_i[148] 341
+hlv_hold hlv_conf counter_write_i[149] 340
+hlv_hold hlv_conf counter_write_i[150] 341
+hlv_hold hlv_conf counter_write_i[151] 341
+hlv_hold hlv_conf counter_write_i[152] 341
+hlv_hold hlv_conf counter_write_i[153] 341
+hlv_hold hlv_conf counter_write_i[154] 340
+hlv_hold hlv_conf counter_write_i[155] 341
+hlv_hold hlv_conf counter_write_i[156] 341
+hlv_hold hlv_conf counter_write_i[157] 341
+hlv_hold hlv_conf counter_write_i[158] 341
+hlv_hold hlv_conf counter_write_i[159] 340
+hlv_hold hlv_conf counter_write_i[160] 341
+hlv_hold hlv_conf counter_write_i[161] 341
+hlv_hold hlv_conf counter_write_i[162] 341
+hlv_hold hlv_conf counter_write_i[163] 341
+hlv_hold hlv_conf counter_write_i[164] 341
+hlv_hold hlv_conf counter_write_i[165] 341
+hlv_hold hlv_conf counter_write_i[166] 340
+hlv_hold hlv_conf counter_write_i[167] 341
+hlv_hold hlv_conf counter_write_i[168] 341
+hlv_hold hlv_conf counter_write_i[169] 341
+hlv_hold hlv_conf counter_write_i[170] 341
+hlv_hold hlv_conf counter_write_i[171] 340
+hlv_hold hlv_conf counter_write_i[172] 341
+hlv_hold hlv_conf counter_write_i[173] 341
+hlv_hold hlv_conf counter_write_i[174] 341
+hlv_hold hlv_conf counter_write_i[175] 341
+hlv_hold hlv_conf counter_write_i[176] 341
+hlv_hold hlv_conf counter_write_i[177] 340
+hlv_hold hlv_conf counter_write_i[178] 340
+hlv_hold hlv_conf counter_write_i[179] 341
+hlv_hold hlv_conf counter_write_i[180] 341
+hlv_hold hlv_conf counter_write_i[181] 341
+hlv_hold hlv_conf counter_write_i[182] 341
+hlv_hold hlv_conf counter_write_i[183] 341
+hlv_hold hlv_conf counter_write_i[184] 317
+hlv_hold hlv_conf counter_write_i[185] 317
+hlv_hold hlv_conf counter_write_i[186] 318
+hlv_hold hlv_conf counter_write_i[187] 318
+hlv_hold hlv_conf counter_write_i[188] 318
+hlv_hold hlv_conf counter_write_i[189] 318
+hlv_hold hlv_conf counter_write_i[190] 318
+hlv_hold hlv_conf counter_write_i[191] 337
+hlv_hold hlv_conf counter_write_i[192] 341
+hlv_hold hlv_conf counter_write_i[193] 341
+hlv_hold hlv_conf counter_write_i[194] 341
+hlv_hold hlv_conf counter_write_i[195] 341
+hlv_hold hlv_conf counter_write_i[196] 341
+hlv_hold hlv_conf counter_write_i[197] 341
+hlv_hold hlv_conf counter_write_i[198] 341
+hlv_hold hlv_conf counter_write_i[199] 341
+hlv_hold hlv_conf counter_write_i[200] 341
+hlv_hold hlv_conf counter_write_i[201] 341
+hlv_hold hlv_conf counter_write_i[202] 341
+hlv_hold hlv_conf counter_write_i[203] 341
+hlv_hold hlv_conf counter_write_i[204] 341
+hlv_hold hlv_conf counter_write_i[205] 341
+hlv_hold hlv_conf counter_write_i[206] 341
+hlv_hold hlv_conf counter_write_i[207] 341
+hlv_hold hlv_conf counter_write_i[208] 341
+hlv_hold hlv_conf counter_write_i[209] 341
+hlv_hold hlv_conf counter_write_i[210] 341
+hlv_hold hlv_conf counter_write_i[211] 341
+hlv_hold hlv_conf counter_write_i[212] 341
+hlv_hold hlv_conf counter_write_i[213] 341
+hlv_hold hlv_conf counter_write_i[214] 341
+hlv_hold hlv_conf counter_write_i[215] 341
+hlv_hold hlv_conf counter_write_i[216] 341
+hlv_hold hlv_conf counter_write_i[217] 341
+hlv_hold hlv_conf counter_write_i[218] 341
+hlv_hold hlv_conf counter_write_i[219] 341
+hlv_hold hlv_conf counter_write_i[220] 341
+hlv_hold hlv_conf counter_write_i[221] 341
+hlv_hold hlv_conf counter_write_i[222] 341
+hlv_hold hlv_conf counter_write_i[223] 341
+hlv_hold hlv_conf counter_write_i[224] 341
+hlv_hold hlv_conf counter_write_i[225] 341
+hlv_hold hlv_conf counter_write_i[226] 341
+hlv_hold hlv_conf counter_write_i[227] 341
+hlv_hold hlv_conf counter_write_i[228] 341
+hlv_hold hlv_conf counter_write_i[229] 341
+hlv_hold hlv_conf counter_write_i[230] 341
+hlv_hold hlv_conf counter_write_i[231] 340
+hlv_hold hlv_conf counter_write_i[232] 317
+hlv_hold hlv_conf counter_write_i[233] 318
+hlv_hold hlv_conf counter_write_i[234] 318
+hlv_hold hlv_conf counter_write_i[235] 318
+hlv_hold hlv_conf counter_write_i[236] 318
+hlv_hold hlv_conf counter_write_i[237] 317
+hlv_hold hlv_conf counter_write_i[238] 318
+hlv_hold hlv_conf counter_write_i[239] 337
+hlv_hold hlv_conf counter_write_i[240] 341
+hlv_hold hlv_conf counter_write_i[241] 341
+hlv_hold hlv_conf counter_write_i[242] 341
+hlv_hold hlv_conf counter_write_i[243] 341
+hlv_hold hlv_conf counter_write_i[244] 340
+hlv_hold hlv_conf counter_write_i[245] 341
+hlv_hold hlv_conf counter_write_i[246] 341
+hlv_hold hlv_conf counter_write_i[247] 341
+hlv_hold hlv_conf counter_write_i[248] 341
+hlv_hold hlv_conf counter_write_i[249] 341
+hlv_hold hlv_conf counter_write_i[250] 341
+hlv_hold hlv_conf counter_write_i[251] 341
+hlv_hold hlv_conf counter_write_i[252] 341
+hlv_hold hlv_conf counter_write_i[253] 341
+hlv_hold hlv_conf counter_write_i[254] 341
+hlv_hold hlv_conf counter_write_i[255] 341
+hlv_hold hlv_conf counter_write_i[256] 341
+hlv_hold hlv_conf counter_write_i[257] 341
+hlv_hold hlv_conf counter_write_i[258] 341
+hlv_hold hlv_conf counter_write_i[259] 341
+hlv_hold hlv_conf counter_write_i[260] 341
+hlv_hold hlv_conf counter_write_i[261] 341
+hlv_hold hlv_conf counter_write_i[262] 341
+hlv_hold hlv_conf counter_write_i[263] 340
+hlv_hold hlv_conf counter_write_i[264] 341
+hlv_hold hlv_conf counter_write_i[265] 341
+hlv_hold hlv_conf counter_write_i[266] 341
+hlv_hold hlv_conf counter_write_i[267] 341
+hlv_hold hlv_conf counter_write_i[268] 341
+hlv_hold hlv_conf counter_write_i[269] 341
+hlv_hold hlv_conf counter_write_i[270] 341
+hlv_hold hlv_conf counter_write_i[271] 341
+hlv_hold hlv_conf counter_write_i[272] 341
+hlv_hold hlv_conf counter_write_i[273] 341
+hlv_hold hlv_conf counter_write_i[274] 341
+hlv_hold hlv_conf counter_write_i[275] 341
+hlv_hold hlv_conf counter_write_i[276] 341
+hlv_hold hlv_conf counter_write_i[277] 341
+hlv_hold hlv_conf counter_write_i[278] 341
+hlv_hold hlv_conf counter_write_i[279] 341
+hlv_hold hlv_conf counter_write_i[280] 316
+hlv_hold hlv_conf counter_write_i[281] 318
+hlv_hold hlv_conf counter_write_i[282] 318
+hlv_hold hlv_conf counter_write_i[283] 318
+hlv_hold hlv_conf counter_write_i[284] 318
+hlv_hold hlv_conf counter_write_i[285] 318
+hlv_hold hlv_conf counter_write_i[286] 318
+hlv_hold hlv_conf counter_write_i[287] 337
+hlv_hold hlv_conf counter_write_i[288] 341
+hlv_hold hlv_conf counter_write_i[289] 341
+hlv_hold hlv_conf counter_write_i[290] 341
+hlv_hold hlv_conf counter_write_i[291] 341
+hlv_hold hlv_conf counter_write_i[292] 340
+hlv_hold hlv_conf counter_write_i[293] 341
+hlv_hold hlv_conf counter_write_i[294] 341
+hlv_hold hlv_conf counter_write_i[295] 341
+hlv_hold hlv_conf counter_write_i[296] 341
+hlv_hold hlv_conf counter_write_i[297] 341
+hlv_hold hlv_conf counter_write_i[298] 341
+hlv_hold hlv_conf counter_write_i[299] 341
+hlv_hold hlv_conf counter_write_i[300] 341
+hlv_hold hlv_conf counter_write_i[301] 341
+hlv_hold hlv_conf counter_write_i[302] 340
+hlv_hold hlv_conf counter_write_i[303] 341
+hlv_hold hlv_conf counter_write_i[304] 341
+hlv_hold hlv_conf counter_write_i[305] 341
+hlv_hold hlv_conf counter_write_i[306] 341
+hlv_hold hlv_conf counter_write_i[307] 341
+hlv_hold hlv_conf counter_write_i[308] 341
+hlv_hold hlv_conf counter_write_i[309] 341
+hlv_hold hlv_conf counter_write_i[310] 340
+hlv_hold hlv_conf counter_write_i[311] 340
+hlv_hold hlv_conf counter_write_i[312] 341
+hlv_hold hlv_conf counter_write_i[313] 341
+hlv_hold hlv_conf counter_write_i[314] 341
+hlv_hold hlv_conf counter_write_i[315] 340
+hlv_hold hlv_conf counter_write_i[316] 340
+hlv_hold hlv_conf counter_write_i[317] 341
+hlv_hold hlv_conf counter_write_i[318] 341
+hlv_hold hlv_conf counter_write_i[319] 341
+hlv_hold hlv_conf counter_write_i[320] 340
+hlv_hold hlv_conf counter_write_i[321] 341
+hlv_hold hlv_conf counter_write_i[322] 340
+hlv_hold hlv_conf counter_write_i[323] 341
+hlv_hold hlv_conf counter_write_i[324] 341
+hlv_hold hlv_conf counter_write_i[325] 340
+hlv_hold hlv_conf counter_write_i[326] 340
+hlv_hold hlv_conf counter_write_i[327] 341
+hlv_hold hlv_conf counter_write_i[328] 317
+hlv_hold hlv_conf counter_write_i[329] 318
+hlv_hold hlv_conf counter_write_i[330] 318
+hlv_hold hlv_conf counter_write_i[331] 318
+hlv_hold hlv_conf counter_write_i[332] 318
+hlv_hold hlv_conf counter_write_i[333] 318
+hlv_hold hlv_conf counter_write_i[334] 318
+hlv_hold hlv_conf counter_write_i[335] 337
+hlv_hold hlv_conf counter_write_i[336] 341
+hlv_hold hlv_conf counter_write_i[337] 341
+hlv_hold hlv_conf counter_write_i[338] 340
+hlv_hold hlv_conf counter_write_i[339] 341
+hlv_hold hlv_conf counter_write_i[340] 341
+hlv_hold hlv_conf counter_write_i[341] 340
+hlv_hold hlv_conf counter_write_i[342] 341
+hlv_hold hlv_conf counter_write_i[343] 341
+hlv_hold hlv_conf counter_write_i[344] 341
+hlv_hold hlv_conf counter_write_i[345] 341
+hlv_hold hlv_conf counter_write_i[346] 340
+hlv_hold hlv_conf counter_write_i[347] 341
+hlv_hold hlv_conf counter_write_i[348] 341
+hlv_hold hlv_conf counter_write_i[349] 341
+hlv_hold hlv_conf counter_write_i[350] 341
+hlv_hold hlv_conf counter_write_i[351] 340
+hlv_hold hlv_conf counter_write_i[352] 341
+hlv_hold hlv_conf counter_write_i[353] 341
+hlv_hold hlv_conf counter_write_i[354] 341
+hlv_hold hlv_conf counter_write_i[355] 341
+hlv_hold hlv_conf counter_write_i[356] 341
+hlv_hold hlv_conf counter_write_i[357] 341
+hlv_hold hlv_conf counter_write_i[358] 340
+hlv_hold hlv_conf counter_write_i[359] 341
+hlv_hold hlv_conf counter_write_i[360] 341
+hlv_hold hlv_conf counter_write_i[361] 341
+hlv_hold hlv_conf counter_write_i[362] 341
+hlv_hold hlv_conf counter_write_i[363] 340
+hlv_hold hlv_conf counter_write_i[364] 341
+hlv_hold hlv_conf counter_write_i[365] 341
+hlv_hold hlv_conf counter_write_i[366] 341
+hlv_hold hlv_conf counter_write_i[367] 341
+hlv_hold hlv_conf counter_write_i[368] 341
+hlv_hold hlv_conf counter_write_i[369] 340
+hlv_hold hlv_conf counter_write_i[370] 340
+hlv_hold hlv_conf counter_write_i[371] 341
+hlv_hold hlv_conf counter_write_i[372] 341
+hlv_hold hlv_conf counter_write_i[373] 341
+hlv_hold hlv_conf counter_write_i[374] 341
+hlv_hold hlv_conf counter_write_i[375] 341
+hlv_hold hlv_conf counter_write_i[376] 317
+hlv_hold hlv_conf counter_write_i[377] 317
+hlv_hold hlv_conf counter_write_i[378] 318
+hlv_hold hlv_conf counter_write_i[379] 318
+hlv_hold hlv_conf counter_write_i[380] 318
+hlv_hold hlv_conf counter_write_i[381] 318
+hlv_hold hlv_conf counter_write_i[382] 318
+hlv_hold hlv_conf counter_write_i[383] 337
+hlv_hold hlv_ctx commit_event_i[0] 148
+hlv_hold hlv_ctx commit_event_i[1] 261
+hlv_hold hlv_ctx commit_event_i[2] 261
+hlv_hold hlv_ctx commit_event_i[3] 164
+hlv_hold hlv_ctx commit_event_i[4] 114
+hlv_hold hlv_ctx commit_event_i[5] 132
+hlv_hold hlv_ctx commit_event_i[6] 149
+hlv_hold hlv_ctx commit_event_i[7] 268
+hlv_hold hlv_ctx commit_event_i[8] 268
+hlv_hold hlv_ctx commit_event_i[9] 168
+hlv_hold hlv_ctx commit_event_i[10] 114
+hlv_hold hlv_ctx commit_event_i[11] 148
+hlv_hold hlv_ctx init_counter_o 309
+hlv_hold hlv_ctx init_meta_o 323
+hlv_hold hlv_ctx init_row_o[0] 323
+hlv_hold hlv_ctx init_row_o[1] 322
+hlv_hold hlv_ctx init_row_o[2] 322
+hlv_hold hlv_ctx init_row_o[3] 319
+hlv_hold hlv_ctx init_row_o[4] 320
+hlv_hold hlv_ctx init_row_o[5] 320
+hlv_hold hlv_ctx init_row_o[6] 340
+hlv_hold hlv_ctx paddr_i 100
+hlv_hold hlv_ctx penable_i 100
+hlv_hold hlv_ctx pprot_i 100
+hlv_hold hlv_ctx prdata_o 100
+hlv_hold hlv_ctx psel_i 100
+hlv_hold hlv_ctx pslverr_o 100
+hlv_hold hlv_ctx pstrb_i 100
+hlv_hold hlv_ctx pwdata_i 100
+hlv_hold hlv_ctx pwrite_i 100
+hlv_hold hlv_ctx train_event_i[6] 247
+hlv_hold hlv_ctx train_event_i[7] 260
+hlv_hold hlv_ctx train_event_i[14] 247
+hlv_hold hlv_ctx train_event_i[15] 260
+hlv_hold hlv_ctx walk_issue_i 100
+hlv_hold hlv_ctx wb_error_event_i[0] 110
+hlv_hold hlv_ctx wb_error_event_i[1] 233
+hlv_hold hlv_ctx wb_error_event_i[2] 110
+hlv_hold hlv_ctx wb_error_event_i[3] 232
+hlv_hold hlv_ctx wb_error_event_i[4] 110
+hlv_hold hlv_ctx wb_error_event_i[5] 232
+hlv_hold hlv_lookup conf_req_o[45] 313
+hlv_hold hlv_lookup conf_req_o[91] 317
+hlv_hold hlv_lookup conf_req_o[137] 299
+hlv_hold hlv_lookup flush_req_i 100
+hlv_hold hlv_lookup lane_grant_o 100
+hlv_hold hlv_lookup lane_ride_o 312
+hlv_hold hlv_lookup line_write_i 380
+hlv_hold hlv_lookup lookup_req_i 100
+hlv_hold hlv_lookup meta_rd_en_o 380
+hlv_hold hlv_lookup meta_rd_row_o 380
+hlv_hold hlv_lookup value_rd_en_o 380
+hlv_hold hlv_lookup value_rd_row_o 380
+hlv_hold hlv_lookup vpq_alloc_o[0] 142
+hlv_hold hlv_lookup vpq_alloc_o[1] 141
+hlv_hold hlv_lookup vpq_alloc_o[2] 142
+hlv_hold hlv_lookup vpq_alloc_o[3] 142
+hlv_hold hlv_lookup vpq_alloc_o[4] 142
+hlv_hold hlv_lookup vpq_alloc_o[5] 142
+hlv_hold hlv_lookup vpq_alloc_o[6] 142
+hlv_hold hlv_lookup vpq_alloc_o[7] 142
+hlv_hold hlv_lookup vpq_alloc_o[8] 142
+hlv_hold hlv_lookup vpq_alloc_o[9] 125
+hlv_hold hlv_lookup vpq_alloc_o[10] 114
+hlv_hold hlv_lookup vpq_alloc_o[11] 114
+hlv_hold hlv_lookup vpq_alloc_o[12] 114
+hlv_hold hlv_lookup vpq_alloc_o[13] 114
+hlv_hold hlv_lookup vpq_alloc_o[18] 114
+hlv_hold hlv_lookup vpq_alloc_o[19] 114
+hlv_hold hlv_lookup vpq_alloc_o[20] 114
+hlv_hold hlv_lookup vpq_alloc_o[21] 114
+hlv_hold hlv_lookup vpq_alloc_o[22] 114
+hlv_hold hlv_lookup vpq_alloc_o[23] 114
+hlv_hold hlv_lookup vpq_alloc_o[24] 110
+hlv_hold hlv_lookup vpq_alloc_o[25] 110
+hlv_hold hlv_lookup vpq_alloc_o[26] 111
+hlv_hold hlv_lookup vpq_alloc_o[27] 112
+hlv_hold hlv_lookup vpq_alloc_o[28] 110
+hlv_hold hlv_lookup vpq_alloc_o[29] 115
+hlv_hold hlv_lookup vpq_alloc_o[30] 112
+hlv_hold hlv_lookup vpq_alloc_o[31] 111
+hlv_hold hlv_lookup vpq_alloc_o[32] 110
+hlv_hold hlv_lookup vpq_alloc_o[33] 111
+hlv_hold hlv_lookup vpq_alloc_o[34] 151
+hlv_hold hlv_lookup vpq_alloc_o[35] 141
+hlv_hold hlv_lookup vpq_alloc_o[36] 141
+hlv_hold hlv_lookup vpq_alloc_o[37] 141
+hlv_hold hlv_lookup vpq_alloc_o[38] 141
+hlv_hold hlv_lookup vpq_alloc_o[39] 141
+hlv_hold hlv_lookup vpq_alloc_o[40] 141
+hlv_hold hlv_lookup vpq_alloc_o[41] 141
+hlv_hold hlv_lookup vpq_alloc_o[42] 141
+hlv_hold hlv_lookup vpq_alloc_o[43] 141
+hlv_hold hlv_lookup vpq_alloc_o[44] 125
+hlv_hold hlv_lookup vpq_alloc_o[45] 114
+hlv_hold hlv_lookup vpq_alloc_o[46] 114
+hlv_hold hlv_lookup vpq_alloc_o[47] 114
+hlv_hold hlv_lookup vpq_alloc_o[48] 114
+hlv_hold hlv_lookup vpq_alloc_o[53] 114
+hlv_hold hlv_lookup vpq_alloc_o[54] 114
+hlv_hold hlv_lookup vpq_alloc_o[55] 114
+hlv_hold hlv_lookup vpq_alloc_o[56] 114
+hlv_hold hlv_lookup vpq_alloc_o[57] 114
+hlv_hold hlv_lookup vpq_alloc_o[58] 114
+hlv_hold hlv_lookup vpq_alloc_o[59] 110
+hlv_hold hlv_lookup vpq_alloc_o[60] 111
+hlv_hold hlv_lookup vpq_alloc_o[61] 110
+hlv_hold hlv_lookup vpq_alloc_o[62] 111
+hlv_hold hlv_lookup vpq_alloc_o[63] 115
+hlv_hold hlv_lookup vpq_alloc_o[64] 115
+hlv_hold hlv_lookup vpq_alloc_o[65] 112
+hlv_hold hlv_lookup vpq_alloc_o[66] 112
+hlv_hold hlv_lookup vpq_alloc_o[67] 110
+hlv_hold hlv_lookup vpq_alloc_o[68] 111
+hlv_hold hlv_lookup vpq_alloc_o[69] 138
+hlv_hold hlv_lookup vpq_alloc_o[70] 141
+hlv_hold hlv_lookup vpq_alloc_o[71] 140
+hlv_hold hlv_lookup vpq_alloc_o[72] 140
+hlv_hold hlv_lookup vpq_alloc_o[73] 140
+hlv_hold hlv_lookup vpq_alloc_o[74] 141
+hlv_hold hlv_lookup vpq_alloc_o[75] 140
+hlv_hold hlv_lookup vpq_alloc_o[76] 140
+hlv_hold hlv_lookup vpq_alloc_o[77] 141
+hlv_hold hlv_lookup vpq_alloc_o[78] 140
+hlv_hold hlv_lookup vpq_alloc_o[79] 124
+hlv_hold hlv_lookup vpq_alloc_o[80] 114
+hlv_hold hlv_lookup vpq_alloc_o[81] 114
+hlv_hold hlv_lookup vpq_alloc_o[82] 114
+hlv_hold hlv_lookup vpq_alloc_o[83] 114
+hlv_hold hlv_lookup vpq_alloc_o[88] 114
+hlv_hold hlv_lookup vpq_alloc_o[89] 114
+hlv_hold hlv_lookup vpq_alloc_o[90] 114
+hlv_hold hlv_lookup vpq_alloc_o[91] 114
+hlv_hold hlv_lookup vpq_alloc_o[92] 114
+hlv_hold hlv_lookup vpq_alloc_o[93] 114
+hlv_hold hlv_lookup vpq_alloc_o[94] 110
+hlv_hold hlv_lookup vpq_alloc_o[95] 110
+hlv_hold hlv_lookup vpq_alloc_o[96] 110
+hlv_hold hlv_lookup vpq_alloc_o[97] 110
+hlv_hold hlv_lookup vpq_alloc_o[98] 110
+hlv_hold hlv_lookup vpq_alloc_o[99] 110
+hlv_hold hlv_lookup vpq_alloc_o[100] 111
+hlv_hold hlv_lookup vpq_alloc_o[101] 110
+hlv_hold hlv_lookup vpq_alloc_o[102] 110
+hlv_hold hlv_lookup vpq_alloc_o[103] 112
+hlv_hold hlv_lookup vpq_alloc_o[104] 143
+hlv_hold hlv_lookup vpq_grant_i[0] 259
+hlv_hold hlv_lookup vpq_grant_i[1] 261
+hlv_hold hlv_lookup vpq_grant_i[2] 256
+hlv_hold hlv_lookup vpq_idx_i[0] 277
+hlv_hold hlv_lookup vpq_idx_i[1] 276
+hlv_hold hlv_lookup vpq_idx_i[2] 272
+hlv_hold hlv_lookup vpq_idx_i[6] 277
+hlv_hold hlv_lookup vpq_idx_i[7] 273
+hlv_hold hlv_lookup vpq_idx_i[8] 272
+hlv_hold hlv_lookup vpq_idx_i[12] 277
+hlv_hold hlv_lookup vpq_idx_i[13] 274
+hlv_hold hlv_lookup vpq_idx_i[14] 275
+hlv_hold hlv_lookup vpq_result_o[78] 183
+hlv_hold hlv_lookup vpq_result_o[157] 200
+hlv_hold hlv_lookup vpq_result_o[236] 190
+hlv_hold hlv_table counter_rd_en_i 380
+hlv_hold hlv_table counter_rd_row_i 380
+hlv_hold hlv_table counter_write_i[0] 341
+hlv_hold hlv_table counter_write_i[1] 341
+hlv_hold hlv_table counter_write_i[2] 341
+hlv_hold hlv_table counter_write_i[3] 341
+hlv_hold hlv_table counter_write_i[4] 341
+hlv_hold hlv_table counter_write_i[5] 341
+hlv_hold hlv_table counter_write_i[6] 341
+hlv_hold hlv_table counter_write_i[7] 341
+hlv_hold hlv_table counter_write_i[8] 341
+hlv_hold hlv_table counter_write_i[9] 341
+hlv_hold hlv_table counter_write_i[10] 341
+hlv_hold hlv_table counter_write_i[11] 341
+hlv_hold hlv_table counter_write_i[12] 341
+hlv_hold hlv_table counter_write_i[13] 341
+hlv_hold hlv_table counter_write_i[14] 341
+hlv_hold hlv_table counter_write_i[15] 341
+hlv_hold hlv_table counter_write_i[16] 341
+hlv_hold hlv_table counter_write_i[17] 341
+hlv_hold hlv_table counter_write_i[18] 341
+hlv_hold hlv_table counter_write_i[19] 341
+hlv_hold hlv_table counter_write_i[20] 341
+hlv_hold hlv_table counter_write_i[21] 341
+hlv_hold hlv_table counter_write_i[22] 341
+hlv_hold hlv_table counter_write_i[23] 341
+hlv_hold hlv_table counter_write_i[24] 341
+hlv_hold hlv_table counter_write_i[25] 341
+hlv_hold hlv_table counter_write_i[26] 341
+hlv_hold hlv_table counter_write_i[27] 341
+hlv_hold hlv_table counter_write_i[28] 341
+hlv_hold hlv_table counter_write_i[29] 341
+hlv_hold hlv_table counter_write_i[30] 341
+hlv_hold hlv_table counter_write_i[31] 341
+hlv_hold hlv_table counter_write_i[32] 341
+hlv_hold hlv_table counter_write_i[33] 341
+hlv_hold hlv_table counter_write_i[34] 341
+hlv_hold hlv_table counter_write_i[35] 341
+hlv_hold hlv_table counter_write_i[36] 341
+hlv_hold hlv_table counter_write_i[37] 341
+hlv_hold hlv_table counter_write_i[38] 341
+hlv_hold hlv_table counter_write_i[39] 340
+hlv_hold hlv_table counter_write_i[40] 317
+hlv_hold hlv_table counter_write_i[41] 318
+hlv_hold hlv_table counter_write_i[42] 318
+hlv_hold hlv_table counter_write_i[43] 318
+hlv_hold hlv_table counter_write_i[44] 318
+hlv_hold hlv_table counter_write_i[45] 317
+hlv_hold hlv_table counter_write_i[46] 318
+hlv_hold hlv_table counter_write_i[47] 337
+hlv_hold hlv_table counter_write_i[48] 341
+hlv_hold hlv_table counter_write_i[49] 341
+hlv_hold hlv_table counter_write_i[50] 341
+hlv_hold hlv_table counter_write_i[51] 341
+hlv_hold hlv_table counter_write_i[52] 340
+hlv_hold hlv_table counter_write_i[53] 341
+hlv_hold hlv_table counter_write_i[54] 341
+hlv_hold hlv_table counter_write_i[55] 341
+hlv_hold hlv_table counter_write_i[56] 341
+hlv_hold hlv_table counter_write_i[57] 341
+hlv_hold hlv_table counter_write_i[58] 341
+hlv_hold hlv_table counter_write_i[59] 341
+hlv_hold hlv_table counter_write_i[60] 341
+hlv_hold hlv_table counter_write_i[61] 341
+hlv_hold hlv_table counter_write_i[62] 341
+hlv_hold hlv_table counter_write_i[63] 341
+hlv_hold hlv_table counter_write_i[64] 341
+hlv_hold hlv_table counter_write_i[65] 341
+hlv_hold hlv_table counter_write_i[66] 341
+hlv_hold hlv_table counter_write_i[67] 341
+hlv_hold hlv_table counter_write_i[68] 341
+hlv_hold hlv_table counter_write_i[69] 341
+hlv_hold hlv_table counter_write_i[70] 341
+hlv_hold hlv_table counter_write_i[71] 340
+hlv_hold hlv_table counter_write_i[72] 341
+hlv_hold hlv_table counter_write_i[73] 341
+hlv_hold hlv_table counter_write_i[74] 341
+hlv_hold hlv_table counter_write_i[75] 341
+hlv_hold hlv_table counter_write_i[76] 341
+hlv_hold hlv_table counter_write_i[77] 341
+hlv_hold hlv_table counter_write_i[78] 341
+hlv_hold hlv_table counter_write_i[79] 341
+hlv_hold hlv_table counter_write_i[80] 341
+hlv_hold hlv_table counter_write_i[81] 341
+hlv_hold hlv_table counter_write_i[82] 341
+hlv_hold hlv_table counter_write_i[83] 341
+hlv_hold hlv_table counter_write_i[84] 341
+hlv_hold hlv_table counter_write_i[85] 341
+hlv_hold hlv_table counter_write_i[86] 341
+hlv_hold hlv_table counter_write_i[87] 341
+hlv_hold hlv_table counter_write_i[88] 316
+hlv_hold hlv_table counter_write_i[89] 318
+hlv_hold hlv_table counter_write_i[90] 318
+hlv_hold hlv_table counter_write_i[91] 318
+hlv_hold hlv_table counter_write_i[92] 318
+hlv_hold hlv_table counter_write_i[93] 318
+hlv_hold hlv_table counter_write_i[94] 318
+hlv_hold hlv_table counter_write_i[95] 337
+hlv_hold hlv_table counter_write_i[96] 341
+hlv_hold hlv_table counter_write_i[97] 341
+hlv_hold hlv_table counter_write_i[98] 341
+hlv_hold hlv_table counter_write_i[99] 341
+hlv_hold hlv_table counter_write_i[100] 340
+hlv_hold hlv_table counter_write_i[101] 341
+hlv_hold hlv_table counter_write_i[102] 341
+hlv_hold hlv_table counter_write_i[103] 341
+hlv_hold hlv_table counter_write_i[104] 341
+hlv_hold hlv_table counter_write_i[105] 341
+hlv_hold hlv_table counter_write_i[106] 341
+hlv_hold hlv_table counter_write_i[107] 341
+hlv_hold hlv_table counter_write_i[108] 341
+hlv_hold hlv_table counter_write_i[109] 341
+hlv_hold hlv_table counter_write_i[110] 340
+hlv_hold hlv_table counter_write_i[111] 341
+hlv_hold hlv_table counter_write_i[112] 341
+hlv_hold hlv_table counter_write_i[113] 341
+hlv_hold hlv_table counter_write_i[114] 341
+hlv_hold hlv_table counter_write_i[115] 341
+hlv_hold hlv_table counter_write_i[116] 341
+hlv_hold hlv_table counter_write_i[117] 341
+hlv_hold hlv_table counter_write_i[118] 340
+hlv_hold hlv_table counter_write_i[119] 340
+hlv_hold hlv_table counter_write_i[120] 341
+hlv_hold hlv_table counter_write_i[121] 341
+hlv_hold hlv_table counter_write_i[122] 341
+hlv_hold hlv_table counter_write_i[123] 340
+hlv_hold hlv_table counter_write_i[124] 340
+hlv_hold hlv_table counter_write_i[125] 341
+hlv_hold hlv_table counter_write_i[126] 341
+hlv_hold hlv_table counter_write_i[127] 341
+hlv_hold hlv_table counter_write_i[128] 340
+hlv_hold hlv_table counter_write_i[129] 341
+hlv_hold hlv_table counter_write_i[130] 340
+hlv_hold hlv_table counter_write_i[131] 341
+hlv_hold hlv_table counter_write_i[132] 341
+hlv_hold hlv_table counter_write_i[133] 340
+hlv_hold hlv_table counter_write_i[134] 340
+hlv_hold hlv_table counter_write_i[135] 341
+hlv_hold hlv_table counter_write_i[136] 317
+hlv_hold hlv_table counter_write_i[137] 318
+hlv_hold hlv_table counter_write_i[138] 318
+hlv_hold hlv_table counter_write_i[139] 318
+hlv_hold hlv_table counter_write_i[140] 318
+hlv_hold hlv_table counter_write_i[141] 318
+hlv_hold hlv_table counter_write_i[142] 318
+hlv_hold hlv_table counter_write_i[143] 337
+hlv_hold hlv_table counter_write_i[144] 341
+hlv_hold hlv_table counter_write_i[145] 341
+hlv_hold hlv_table counter_write_i[146] 340
+hlv_hold hlv_table counter_write_i[147] 341
+hlv_hold hlv_table counter_write_i[148] 341
+hlv_hold hlv_table counter_write_i[149] 340
+hlv_hold hlv_table counter_write_i[150] 341
+hlv_hold hlv_table counter_write_i[151] 341
+hlv_hold hlv_table counter_write_i[152] 341
+hlv_hold hlv_table counter_write_i[153] 341
+hlv_hold hlv_table counter_write_i[154] 340
+hlv_hold hlv_table counter_write_i[155] 341
+hlv_hold hlv_table counter_write_i[156] 341
+hlv_hold hlv_table counter_write_i[157] 341
+hlv_hold hlv_table counter_write_i[158] 341
+hlv_hold hlv_table counter_write_i[159] 340
+hlv_hold hlv_table counter_write_i[160] 341
+hlv_hold hlv_table counter_write_i[161] 341
+hlv_hold hlv_table counter_write_i[162] 341
+hlv_hold hlv_table counter_write_i[163] 341
+hlv_hold hlv_table counter_write_i[164] 341
+hlv_hold hlv_table counter_write_i[165] 341
+hlv_hold hlv_table counter_write_i[166] 340
+hlv_hold hlv_table counter_write_i[167] 341
+hlv_hold hlv_table counter_write_i[168] 341
+hlv_hold hlv_table counter_write_i[169] 341
+hlv_hold hlv_table counter_write_i[170] 341
+hlv_hold hlv_table counter_write_i[171] 340
+hlv_hold hlv_table counter_write_i[172] 341
+hlv_hold hlv_table counter_write_i[173] 341
+hlv_hold hlv_table counter_write_i[174] 341
+hlv_hold hlv_table counter_write_i[175] 341
+hlv_hold hlv_table counter_write_i[176] 341
+hlv_hold hlv_table counter_write_i[177] 340
+hlv_hold hlv_table counter_write_i[178] 340
+hlv_hold hlv_table counter_write_i[179] 341
+hlv_hold hlv_table counter_write_i[180] 341
+hlv_hold hlv_table counter_write_i[181] 341
+hlv_hold hlv_table counter_write_i[182] 341
+hlv_hold hlv_table counter_write_i[183] 341
+hlv_hold hlv_table counter_write_i[184] 317
+hlv_hold hlv_table counter_write_i[185] 317
+hlv_hold hlv_table counter_write_i[186] 318
+hlv_hold hlv_table counter_write_i[187] 318
+hlv_hold hlv_table counter_write_i[188] 318
+hlv_hold hlv_table counter_write_i[189] 318
+hlv_hold hlv_table counter_write_i[190] 318
+hlv_hold hlv_table counter_write_i[191] 337
+hlv_hold hlv_table counter_write_i[192] 341
+hlv_hold hlv_table counter_write_i[193] 341
+hlv_hold hlv_table counter_write_i[194] 341
+hlv_hold hlv_table counter_write_i[195] 341
+hlv_hold hlv_table counter_write_i[196] 341
+hlv_hold hlv_table counter_write_i[197] 341
+hlv_hold hlv_table counter_write_i[198] 341
+hlv_hold hlv_table counter_write_i[199] 341
+hlv_hold hlv_table counter_write_i[200] 341
+hlv_hold hlv_table counter_write_i[201] 341
+hlv_hold hlv_table counter_write_i[202] 341
+hlv_hold hlv_table counter_write_i[203] 341
+hlv_hold hlv_table counter_write_i[204] 341
+hlv_hold hlv_table counter_write_i[205] 341
+hlv_hold hlv_table counter_write_i[206] 341
+hlv_hold hlv_table counter_write_i[207] 341
+hlv_hold hlv_table counter_write_i[208] 341
+hlv_hold hlv_table counter_write_i[209] 341
+hlv_hold hlv_table counter_write_i[210] 341
+hlv_hold hlv_table counter_write_i[211] 341
+hlv_hold hlv_table counter_write_i[212] 341
+hlv_hold hlv_table counter_write_i[213] 341
+hlv_hold hlv_table counter_write_i[214] 341
+hlv_hold hlv_table counter_write_i[215] 341
+hlv_hold hlv_table counter_write_i[216] 341
+hlv_hold hlv_table counter_write_i[217] 341
+hlv_hold hlv_table counter_write_i[218] 341
+hlv_hold hlv_table counter_write_i[219] 341
+hlv_hold hlv_table counter_write_i[220] 341
+hlv_hold hlv_table counter_write_i[221] 341
+hlv_hold hlv_table counter_write_i[222] 341
+hlv_hold hlv_table counter_write_i[223] 341
+hlv_hold hlv_table counter_write_i[224] 341
+hlv_hold hlv_table counter_write_i[225] 341
+hlv_hold hlv_table counter_write_i[226] 341
+hlv_hold hlv_table counter_write_i[227] 341
+hlv_hold hlv_table counter_write_i[228] 341
+hlv_hold hlv_table counter_write_i[229] 341
+hlv_hold hlv_table counter_write_i[230] 341
+hlv_hold hlv_table counter_write_i[231] 340
+hlv_hold hlv_table counter_write_i[232] 317
+hlv_hold hlv_table counter_write_i[233] 318
+hlv_hold hlv_table counter_write_i[234] 318
+hlv_hold hlv_table counter_write_i[235] 318
+hlv_hold hlv_table counter_write_i[236] 318
+hlv_hold hlv_table counter_write_i[237] 317
+hlv_hold hlv_table counter_write_i[238] 318
+hlv_hold hlv_table counter_write_i[239] 337
+hlv_hold hlv_table counter_write_i[240] 341
+hlv_hold hlv_table counter_write_i[241] 341
+hlv_hold hlv_table counter_write_i[242] 341
+hlv_hold hlv_table counter_write_i[243] 341
+hlv_hold hlv_table counter_write_i[244] 340
+hlv_hold hlv_table counter_write_i[245] 341
+hlv_hold hlv_table counter_write_i[246] 341
+hlv_hold hlv_table counter_write_i[247] 341
+hlv_hold hlv_table counter_write_i[248] 341
+hlv_hold hlv_table counter_write_i[249] 341
+hlv_hold hlv_table counter_write_i[250] 341
+hlv_hold hlv_table counter_write_i[251] 341
+hlv_hold hlv_table counter_write_i[252] 341
+hlv_hold hlv_table counter_write_i[253] 341
+hlv_hold hlv_table counter_write_i[254] 341
+hlv_hold hlv_table counter_write_i[255] 341
+hlv_hold hlv_table counter_write_i[256] 341
+hlv_hold hlv_table counter_write_i[257] 341
+hlv_hold hlv_table counter_write_i[258] 341
+hlv_hold hlv_table counter_write_i[259] 341
+hlv_hold hlv_table counter_write_i[260] 341
+hlv_hold hlv_table counter_write_i[261] 341
+hlv_hold hlv_table counter_write_i[262] 341
+hlv_hold hlv_table counter_write_i[263] 340
+hlv_hold hlv_table counter_write_i[264] 341
+hlv_hold hlv_table counter_write_i[265] 341
+hlv_hold hlv_table counter_write_i[266] 341
+hlv_hold hlv_table counter_write_i[267] 341
+hlv_hold hlv_table counter_write_i[268] 341
+hlv_hold hlv_table counter_write_i[269] 341
+hlv_hold hlv_table counter_write_i[270] 341
+hlv_hold hlv_table counter_write_i[271] 341
+hlv_hold hlv_table counter_write_i[272] 341
+hlv_hold hlv_table counter_write_i[273] 341
+hlv_hold hlv_table counter_write_i[274] 341
+hlv_hold hlv_table counter_write_i[275] 341
+hlv_hold hlv_table counter_write_i[276] 341
+hlv_hold hlv_table counter_write_i[277] 341
+hlv_hold hlv_table counter_write_i[278] 341
+hlv_hold hlv_table counter_write_i[279] 341
+hlv_hold hlv_table counter_write_i[280] 316
+hlv_hold hlv_table counter_write_i[281] 318
+hlv_hold hlv_table counter_write_i[282] 318
+hlv_hold hlv_table counter_write_i[283] 318
+hlv_hold hlv_table counter_write_i[284] 318
+hlv_hold hlv_table counter_write_i[285] 318
+hlv_hold hlv_table counter_write_i[286] 318
+hlv_hold hlv_table counter_write_i[287] 337
+hlv_hold hlv_table counter_write_i[288] 341
+hlv_hold hlv_table counter_write_i[289] 341
+hlv_hold hlv_table counter_write_i[290] 341
+hlv_hold hlv_table counter_write_i[291] 341
+hlv_hold hlv_table counter_write_i[292] 340
+hlv_hold hlv_table counter_write_i[293] 341
+hlv_hold hlv_table counter_write_i[294] 341
+hlv_hold hlv_table counter_write_i[295] 341
+hlv_hold hlv_table counter_write_i[296] 341
+hlv_hold hlv_table counter_write_i[297] 341
+hlv_hold hlv_table counter_write_i[298] 341
+hlv_hold hlv_table counter_write_i[299] 341
+hlv_hold hlv_table counter_write_i[300] 341
+hlv_hold hlv_table counter_write_i[301] 341
+hlv_hold hlv_table counter_write_i[302] 340
+hlv_hold hlv_table counter_write_i[303] 341
+hlv_hold hlv_table counter_write_i[304] 341
+hlv_hold hlv_table counter_write_i[305] 341
+hlv_hold hlv_table counter_write_i[306] 341
+hlv_hold hlv_table counter_write_i[307] 341
+hlv_hold hlv_table counter_write_i[308] 341
+hlv_hold hlv_table counter_write_i[309] 341
+hlv_hold hlv_table counter_write_i[310] 340
+hlv_hold hlv_table counter_write_i[311] 340
+hlv_hold hlv_table counter_write_i[312] 341
+hlv_hold hlv_table counter_write_i[313] 341
+hlv_hold hlv_table counter_write_i[314] 341
+hlv_hold hlv_table counter_write_i[315] 340
+hlv_hold hlv_table counter_write_i[316] 340
+hlv_hold hlv_table counter_write_i[317] 341
+hlv_hold hlv_table counter_write_i[318] 341
+hlv_hold hlv_table counter_write_i[319] 341
+hlv_hold hlv_table counter_write_i[320] 340
+hlv_hold hlv_table counter_write_i[321] 341
+hlv_hold hlv_table counter_write_i[322] 340
+hlv_hold hlv_table counter_write_i[323] 341
+hlv_hold hlv_table counter_write_i[324] 341
+hlv_hold hlv_table counter_write_i[325] 340
+hlv_hold hlv_table counter_write_i[326] 340
+hlv_hold hlv_table counter_write_i[327] 341
+hlv_hold hlv_table counter_write_i[328] 317
+hlv_hold hlv_table counter_write_i[329] 318
+hlv_hold hlv_table counter_write_i[330] 318
+hlv_hold hlv_table counter_write_i[331] 318
+hlv_hold hlv_table counter_write_i[332] 318
+hlv_hold hlv_table counter_write_i[333] 318
+hlv_hold hlv_table counter_write_i[334] 318
+hlv_hold hlv_table counter_write_i[335] 337
+hlv_hold hlv_table counter_write_i[336] 341
+hlv_hold hlv_table counter_write_i[337] 341
+hlv_hold hlv_table counter_write_i[338] 340
+hlv_hold hlv_table counter_write_i[339] 341
+hlv_hold hlv_table counter_write_i[340] 341
+hlv_hold hlv_table counter_write_i[341] 340
+hlv_hold hlv_table counter_write_i[342] 341
+hlv_hold hlv_table counter_write_i[343] 341
+hlv_hold hlv_table counter_write_i[344] 341
+hlv_hold hlv_table counter_write_i[345] 341
+hlv_hold hlv_table counter_write_i[346] 340
+hlv_hold hlv_table counter_write_i[347] 341
+hlv_hold hlv_table counter_write_i[348] 341
+hlv_hold hlv_table counter_write_i[349] 341
+hlv_hold hlv_table counter_write_i[350] 341
+hlv_hold hlv_table counter_write_i[351] 340
+hlv_hold hlv_table counter_write_i[352] 341
+hlv_hold hlv_table counter_write_i[353] 341
+hlv_hold hlv_table counter_write_i[354] 341
+hlv_hold hlv_table counter_write_i[355] 341
+hlv_hold hlv_table counter_write_i[356] 341
+hlv_hold hlv_table counter_write_i[357] 341
+hlv_hold hlv_table counter_write_i[358] 340
+hlv_hold hlv_table counter_write_i[359] 341
+hlv_hold hlv_table counter_write_i[360] 341
+hlv_hold hlv_table counter_write_i[361] 341
+hlv_hold hlv_table counter_write_i[362] 341
+hlv_hold hlv_table counter_write_i[363] 340
+hlv_hold hlv_table counter_write_i[364] 341
+hlv_hold hlv_table counter_write_i[365] 341
+hlv_hold hlv_table counter_write_i[366] 341
+hlv_hold hlv_table counter_write_i[367] 341
+hlv_hold hlv_table counter_write_i[368] 341
+hlv_hold hlv_table counter_write_i[369] 340
+hlv_hold hlv_table counter_write_i[370] 340
+hlv_hold hlv_table counter_write_i[371] 341
+hlv_hold hlv_table counter_write_i[372] 341
+hlv_hold hlv_table counter_write_i[373] 341
+hlv_hold hlv_table counter_write_i[374] 341
+hlv_hold hlv_table counter_write_i[375] 341
+hlv_hold hlv_table counter_write_i[376] 317
+hlv_hold hlv_table counter_write_i[377] 317
+hlv_hold hlv_table counter_write_i[378] 318
+hlv_hold hlv_table counter_write_i[379] 318
+hlv_hold hlv_table counter_write_i[380] 318
+hlv_hold hlv_table counter_write_i[381] 318
+hlv_hold hlv_table counter_write_i[382] 318
+hlv_hold hlv_table counter_write_i[383] 337
+hlv_hold hlv_table init_counter_i 309
+hlv_hold hlv_table init_meta_i 323
+hlv_hold hlv_table init_row_i[0] 323
+hlv_hold hlv_table init_row_i[1] 322
+hlv_hold hlv_table init_row_i[2] 322
+hlv_hold hlv_table init_row_i[3] 319
+hlv_hold hlv_table init_row_i[4] 320
+hlv_hold hlv_table init_row_i[5] 320
+hlv_hold hlv_table init_row_i[6] 340
+hlv_hold hlv_table meta_rd_en_i 380
+hlv_hold hlv_table meta_rd_row_i 380
+hlv_hold hlv_table table_write_i[0] 380
+hlv_hold hlv_table table_write_i[1] 380
+hlv_hold hlv_table table_write_i[2] 380
+hlv_hold hlv_table table_write_i[3] 380
+hlv_hold hlv_table table_write_i[4] 380
+hlv_hold hlv_table table_write_i[5] 380
+hlv_hold hlv_table table_write_i[6] 380
+hlv_hold hlv_table table_write_i[7] 380
+hlv_hold hlv_table table_write_i[8] 380
+hlv_hold hlv_table table_write_i[9] 380
+hlv_hold hlv_table table_write_i[10] 380
+hlv_hold hlv_table table_write_i[11] 380
+hlv_hold hlv_table table_write_i[12] 380
+hlv_hold hlv_table table_write_i[13] 380
+hlv_hold hlv_table table_write_i[14] 380
+hlv_hold hlv_table table_write_i[15] 380
+hlv_hold hlv_table table_write_i[16] 380
+hlv_hold hlv_table table_write_i[17] 380
+hlv_hold hlv_table table_write_i[18] 380
+hlv_hold hlv_table table_write_i[19] 380
+hlv_hold hlv_table table_write_i[20] 380
+hlv_hold hlv_table table_write_i[21] 380
+hlv_hold hlv_table table_write_i[22] 380
+hlv_hold hlv_table table_write_i[23] 380
+hlv_hold hlv_table table_write_i[24] 380
+hlv_hold hlv_table table_write_i[25] 380
+hlv_hold hlv_table table_write_i[26] 380
+hlv_hold hlv_table table_write_i[27] 380
+hlv_hold hlv_table table_write_i[28] 380
+hlv_hold hlv_table table_write_i[29] 380
+hlv_hold hlv_table table_write_i[30] 380
+hlv_hold hlv_table table_write_i[31] 380
+hlv_hold hlv_table table_write_i[32] 380
+hlv_hold hlv_table table_write_i[33] 380
+hlv_hold hlv_table table_write_i[34] 380
+hlv_hold hlv_table table_write_i[35] 380
+hlv_hold hlv_table table_write_i[36] 380
+hlv_hold hlv_table table_write_i[37] 380
+hlv_hold hlv_table table_write_i[38] 380
+hlv_hold hlv_table table_write_i[39] 380
+hlv_hold hlv_table table_write_i[40] 380
+hlv_hold hlv_table table_write_i[41] 380
+hlv_hold hlv_table table_write_i[42] 380
+hlv_hold hlv_table table_write_i[43] 380
+hlv_hold hlv_table table_write_i[44] 380
+hlv_hold hlv_table table_write_i[45] 380
+hlv_hold hlv_table table_write_i[46] 380
+hlv_hold hlv_table table_write_i[47] 380
+hlv_hold hlv_table table_write_i[48] 380
+hlv_hold hlv_table table_write_i[49] 380
+hlv_hold hlv_table table_write_i[50] 380
+hlv_hold hlv_table table_write_i[51] 380
+hlv_hold hlv_table table_write_i[52] 380
+hlv_hold hlv_table table_write_i[53] 380
+hlv_hold hlv_table table_write_i[54] 380
+hlv_hold hlv_table table_write_i[55] 380
+hlv_hold hlv_table table_write_i[56] 380
+hlv_hold hlv_table table_write_i[57] 380
+hlv_hold hlv_table table_write_i[58] 380
+hlv_hold hlv_table table_write_i[59] 380
+hlv_hold hlv_table table_write_i[60] 380
+hlv_hold hlv_table table_write_i[61] 380
+hlv_hold hlv_table table_write_i[62] 380
+hlv_hold hlv_table table_write_i[63] 380
+hlv_hold hlv_table table_write_i[64] 380
+hlv_hold hlv_table table_write_i[65] 380
+hlv_hold hlv_table table_write_i[66] 380
+hlv_hold hlv_table table_write_i[67] 380
+hlv_hold hlv_table table_write_i[68] 380
+hlv_hold hlv_table table_write_i[69] 380
+hlv_hold hlv_table table_write_i[70] 380
+hlv_hold hlv_table table_write_i[71] 380
+hlv_hold hlv_table table_write_i[72] 380
+hlv_hold hlv_table table_write_i[73] 380
+hlv_hold hlv_table table_write_i[74] 380
+hlv_hold hlv_table table_write_i[75] 380
+hlv_hold hlv_table table_write_i[76] 380
+hlv_hold hlv_table table_write_i[77] 380
+hlv_hold hlv_table table_write_i[78] 380
+hlv_hold hlv_table table_write_i[79] 380
+hlv_hold hlv_table table_write_i[80] 380
+hlv_hold hlv_table table_write_i[81] 380
+hlv_hold hlv_table table_write_i[82] 380
+hlv_hold hlv_table table_write_i[83] 380
+hlv_hold hlv_table table_write_i[84] 380
+hlv_hold hlv_table table_write_i[85] 380
+hlv_hold hlv_table table_write_i[86] 380
+hlv_hold hlv_table table_write_i[87] 380
+hlv_hold hlv_table table_write_i[88] 380
+hlv_hold hlv_table table_write_i[89] 380
+hlv_hold hlv_table table_write_i[90] 380
+hlv_hold hlv_table table_write_i[91] 380
+hlv_hold hlv_table table_write_i[92] 380
+hlv_hold hlv_table table_write_i[93] 380
+hlv_hold hlv_table table_write_i[94] 380
+hlv_hold hlv_table table_write_i[95] 380
+hlv_hold hlv_table table_write_i[96] 380
+hlv_hold hlv_table table_write_i[97] 380
+hlv_hold hlv_table table_write_i[98] 380
+hlv_hold hlv_table table_write_i[99] 380
+hlv_hold hlv_table table_write_i[100] 380
+hlv_hold hlv_table table_write_i[101] 380
+hlv_hold hlv_table table_write_i[102] 380
+hlv_hold hlv_table table_write_i[103] 380
+hlv_hold hlv_table table_write_i[104] 380
+hlv_hold hlv_table table_write_i[105] 380
+hlv_hold hlv_table table_write_i[106] 380
+hlv_hold hlv_table table_write_i[107] 380
+hlv_hold hlv_table table_write_i[108] 380
+hlv_hold hlv_table table_write_i[109] 380
+hlv_hold hlv_table table_write_i[110] 380
+hlv_hold hlv_table table_write_i[111] 380
+hlv_hold hlv_table table_write_i[112] 380
+hlv_hold hlv_table table_write_i[113] 380
+hlv_hold hlv_table table_write_i[114] 380
+hlv_hold hlv_table table_write_i[115] 380
+hlv_hold hlv_table table_write_i[116] 380
+hlv_hold hlv_table table_write_i[117] 380
+hlv_hold hlv_table table_write_i[118] 380
+hlv_hold hlv_table table_write_i[119] 380
+hlv_hold hlv_table table_write_i[120] 380
+hlv_hold hlv_table table_write_i[121] 380
+hlv_hold hlv_table table_write_i[122] 380
+hlv_hold hlv_table table_write_i[123] 380
+hlv_hold hlv_table table_write_i[124] 380
+hlv_hold hlv_table table_write_i[125] 380
+hlv_hold hlv_table table_write_i[126] 380
+hlv_hold hlv_table table_write_i[127] 380
+hlv_hold hlv_table table_write_i[128] 380
+hlv_hold hlv_table table_write_i[129] 380
+hlv_hold hlv_table table_write_i[130] 380
+hlv_hold hlv_table table_write_i[131] 380
+hlv_hold hlv_table table_write_i[132] 380
+hlv_hold hlv_table table_write_i[133] 380
+hlv_hold hlv_table table_write_i[134] 380
+hlv_hold hlv_table table_write_i[135] 380
+hlv_hold hlv_table table_write_i[136] 380
+hlv_hold hlv_table table_write_i[137] 380
+hlv_hold hlv_table table_write_i[138] 380
+hlv_hold hlv_table table_write_i[139] 380
+hlv_hold hlv_table table_write_i[140] 380
+hlv_hold hlv_table table_write_i[141] 380
+hlv_hold hlv_table table_write_i[142] 380
+hlv_hold hlv_table table_write_i[143] 380
+hlv_hold hlv_table table_write_i[144] 380
+hlv_hold hlv_table table_write_i[145] 380
+hlv_hold hlv_table table_write_i[146] 380
+hlv_hold hlv_table table_write_i[147] 380
+hlv_hold hlv_table table_write_i[148] 380
+hlv_hold hlv_table table_write_i[149] 380
+hlv_hold hlv_table table_write_i[150] 380
+hlv_hold hlv_table table_write_i[151] 380
+hlv_hold hlv_table table_write_i[152] 380
+hlv_hold hlv_table table_write_i[153] 380
+hlv_hold hlv_table table_write_i[154] 380
+hlv_hold hlv_table table_write_i[155] 380
+hlv_hold hlv_table table_write_i[156] 380
+hlv_hold hlv_table table_write_i[157] 380
+hlv_hold hlv_table table_write_i[158] 380
+hlv_hold hlv_table table_write_i[159] 380
+hlv_hold hlv_table table_write_i[160] 380
+hlv_hold hlv_table table_write_i[161] 380
+hlv_hold hlv_table table_write_i[162] 380
+hlv_hold hlv_table table_write_i[163] 380
+hlv_hold hlv_table table_write_i[164] 380
+hlv_hold hlv_table table_write_i[165] 380
+hlv_hold hlv_table table_write_i[166] 380
+hlv_hold hlv_table table_write_i[167] 380
+hlv_hold hlv_table table_write_i[168] 380
+hlv_hold hlv_table table_write_i[169] 380
+hlv_hold hlv_table table_write_i[170] 380
+hlv_hold hlv_table table_write_i[171] 380
+hlv_hold hlv_table table_write_i[172] 380
+hlv_hold hlv_table table_write_i[173] 380
+hlv_hold hlv_table table_write_i[174] 380
+hlv_hold hlv_table table_write_i[175] 380
+hlv_hold hlv_table table_write_i[176] 380
+hlv_hold hlv_table table_write_i[177] 380
+hlv_hold hlv_table table_write_i[178] 380
+hlv_hold hlv_table table_write_i[179] 380
+hlv_hold hlv_table table_write_i[180] 380
+hlv_hold hlv_table table_write_i[181] 380
+hlv_hold hlv_table table_write_i[182] 380
+hlv_hold hlv_table table_write_i[183] 380
+hlv_hold hlv_table table_write_i[184] 380
+hlv_hold hlv_table table_write_i[185] 380
+hlv_hold hlv_table table_write_i[186] 380
+hlv_hold hlv_table table_write_i[187] 380
+hlv_hold hlv_table table_write_i[188] 380
+hlv_hold hlv_table table_write_i[189] 380
+hlv_hold hlv_table table_write_i[190] 380
+hlv_hold hlv_table table_write_i[191] 380
+hlv_hold hlv_table table_write_i[192] 380
+hlv_hold hlv_table table_write_i[193] 380
+hlv_hold hlv_table table_write_i[194] 380
+hlv_hold hlv_table table_write_i[195] 380
+hlv_hold hlv_table table_write_i[196] 380
+hlv_hold hlv_table table_write_i[197] 380
+hlv_hold hlv_table table_write_i[198] 380
+hlv_hold hlv_table table_write_i[199] 380
+hlv_hold hlv_table table_write_i[200] 380
+hlv_hold hlv_table table_write_i[201] 380
+hlv_hold hlv_table table_write_i[202] 380
+hlv_hold hlv_table table_write_i[203] 380
+hlv_hold hlv_table table_write_i[204] 380
+hlv_hold hlv_table table_write_i[205] 380
+hlv_hold hlv_table table_write_i[206] 380
+hlv_hold hlv_table table_write_i[207] 380
+hlv_hold hlv_table table_write_i[208] 380
+hlv_hold hlv_table table_write_i[209] 380
+hlv_hold hlv_table table_write_i[210] 380
+hlv_hold hlv_table table_write_i[211] 380
+hlv_hold hlv_table table_write_i[212] 380
+hlv_hold hlv_table table_write_i[213] 380
+hlv_hold hlv_table table_write_i[214] 380
+hlv_hold hlv_table table_write_i[215] 380
+hlv_hold hlv_table table_write_i[216] 380
+hlv_hold hlv_table table_write_i[217] 380
+hlv_hold hlv_table table_write_i[218] 380
+hlv_hold hlv_table table_write_i[219] 380
+hlv_hold hlv_table table_write_i[220] 380
+hlv_hold hlv_table table_write_i[221] 380
+hlv_hold hlv_table table_write_i[222] 380
+hlv_hold hlv_table table_write_i[223] 380
+hlv_hold hlv_table table_write_i[224] 380
+hlv_hold hlv_table table_write_i[225] 380
+hlv_hold hlv_table table_write_i[226] 380
+hlv_hold hlv_table table_write_i[227] 380
+hlv_hold hlv_table table_write_i[228] 380
+hlv_hold hlv_table table_write_i[229] 380
+hlv_hold hlv_table table_write_i[230] 380
+hlv_hold hlv_table table_write_i[231] 380
+hlv_hold hlv_table table_write_i[232] 380
+hlv_hold hlv_table table_write_i[233] 380
+hlv_hold hlv_table table_write_i[234] 380
+hlv_hold hlv_table table_write_i[235] 380
+hlv_hold hlv_table table_write_i[236] 380
+hlv_hold hlv_table table_write_i[237] 380
+hlv_hold hlv_table table_write_i[238] 380
+hlv_hold hlv_table table_write_i[239] 380
+hlv_hold hlv_table table_write_i[240] 380
+hlv_hold hlv_table table_write_i[241] 380
+hlv_hold hlv_table table_write_i[242] 380
+hlv_hold hlv_table table_write_i[243] 380
+hlv_hold hlv_table table_write_i[244] 380
+hlv_hold hlv_table table_write_i[245] 380
+hlv_hold hlv_table table_write_i[246] 380
+hlv_hold hlv_table table_write_i[247] 380
+hlv_hold hlv_table table_write_i[248] 380
+hlv_hold hlv_table table_write_i[249] 380
+hlv_hold hlv_table table_write_i[250] 380
+hlv_hold hlv_table table_write_i[251] 380
+hlv_hold hlv_table table_write_i[252] 380
+hlv_hold hlv_table table_write_i[253] 380
+hlv_hold hlv_table table_write_i[254] 380
+hlv_hold hlv_table table_write_i[255] 380
+hlv_hold hlv_table table_write_i[256] 380
+hlv_hold hlv_table table_write_i[257] 380
+hlv_hold hlv_table table_write_i[258] 352
+hlv_hold hlv_table table_write_i[259] 352
+hlv_hold hlv_table table_write_i[260] 352
+hlv_hold hlv_table table_write_i[261] 352
+hlv_hold hlv_table table_write_i[262] 352
+hlv_hold hlv_table table_write_i[263] 352
+hlv_hold hlv_table table_write_i[264] 352
+hlv_hold hlv_table table_write_i[265] 352
+hlv_hold hlv_table table_write_i[266] 352
+hlv_hold hlv_table table_write_i[267] 352
+hlv_hold hlv_table table_write_i[268] 352
+hlv_hold hlv_table table_write_i[269] 352
+hlv_hold hlv_table table_write_i[270] 352
+hlv_hold hlv_table table_write_i[271] 352
+hlv_hold hlv_table table_write_i[272] 352
+hlv_hold hlv_table table_write_i[273] 352
+hlv_hold hlv_table table_write_i[274] 352
+hlv_hold hlv_table table_write_i[275] 352
+hlv_hold hlv_table table_write_i[276] 352
+hlv_hold hlv_table table_write_i[277] 352
+hlv_hold hlv_table table_write_i[278] 352
+hlv_hold hlv_table table_write_i[279] 352
+hlv_hold hlv_table table_write_i[280] 352
+hlv_hold hlv_table table_write_i[281] 352
+hlv_hold hlv_table table_write_i[282] 352
+hlv_hold hlv_table table_write_i[283] 352
+hlv_hold hlv_table table_write_i[284] 352
+hlv_hold hlv_table table_write_i[285] 352
+hlv_hold hlv_table table_write_i[286] 352
+hlv_hold hlv_table table_write_i[287] 352
+hlv_hold hlv_table table_write_i[288] 352
+hlv_hold hlv_table table_write_i[289] 352
+hlv_hold hlv_table table_write_i[290] 352
+hlv_hold hlv_table table_write_i[291] 352
+hlv_hold hlv_table table_write_i[292] 352
+hlv_hold hlv_table table_write_i[293] 352
+hlv_hold hlv_table table_write_i[294] 352
+hlv_hold hlv_table table_write_i[295] 352
+hlv_hold hlv_table table_write_i[296] 352
+hlv_hold hlv_table table_write_i[297] 352
+hlv_hold hlv_table table_write_i[298] 352
+hlv_hold hlv_table table_write_i[299] 352
+hlv_hold hlv_table table_write_i[300] 352
+hlv_hold hlv_table table_write_i[301] 352
+hlv_hold hlv_table table_write_i[302] 352
+hlv_hold hlv_table table_write_i[303] 352
+hlv_hold hlv_table table_write_i[304] 352
+hlv_hold hlv_table table_write_i[305] 352
+hlv_hold hlv_table table_write_i[306] 352
+hlv_hold hlv_table table_write_i[307] 352
+hlv_hold hlv_table table_write_i[308] 352
+hlv_hold hlv_table table_write_i[309] 352
+hlv_hold hlv_table table_write_i[310] 352
+hlv_hold hlv_table table_write_i[311] 352
+hlv_hold hlv_table table_write_i[312] 352
+hlv_hold hlv_table table_write_i[313] 352
+hlv_hold hlv_table table_write_i[314] 352
+hlv_hold hlv_table table_write_i[315] 352
+hlv_hold hlv_table table_write_i[316] 352
+hlv_hold hlv_table table_write_i[317] 352
+hlv_hold hlv_table table_write_i[318] 352
+hlv_hold hlv_table table_write_i[319] 352
+hlv_hold hlv_table table_write_i[320] 355
+hlv_hold hlv_table table_write_i[321] 355
+hlv_hold hlv_table table_write_i[322] 355
+hlv_hold hlv_table table_write_i[323] 355
+hlv_hold hlv_table table_write_i[324] 355
+hlv_hold hlv_table table_write_i[325] 355
+hlv_hold hlv_table table_write_i[326] 355
+hlv_hold hlv_table table_write_i[327] 355
+hlv_hold hlv_table table_write_i[328] 355
+hlv_hold hlv_table table_write_i[329] 355
+hlv_hold hlv_table table_write_i[330] 355
+hlv_hold hlv_table table_write_i[331] 355
+hlv_hold hlv_table table_write_i[332] 355
+hlv_hold hlv_table table_write_i[333] 355
+hlv_hold hlv_table table_write_i[334] 355
+hlv_hold hlv_table table_write_i[335] 355
+hlv_hold hlv_table table_write_i[336] 355
+hlv_hold hlv_table table_write_i[337] 355
+hlv_hold hlv_table table_write_i[338] 355
+hlv_hold hlv_table table_write_i[339] 355
+hlv_hold hlv_table table_write_i[340] 355
+hlv_hold hlv_table table_write_i[341] 355
+hlv_hold hlv_table table_write_i[342] 355
+hlv_hold hlv_table table_write_i[343] 355
+hlv_hold hlv_table table_write_i[344] 355
+hlv_hold hlv_table table_write_i[345] 355
+hlv_hold hlv_table table_write_i[346] 355
+hlv_hold hlv_table table_write_i[347] 355
+hlv_hold hlv_table table_write_i[348] 355
+hlv_hold hlv_table table_write_i[349] 355
+hlv_hold hlv_table table_write_i[350] 355
+hlv_hold hlv_table table_write_i[351] 355
+hlv_hold hlv_table table_write_i[352] 355
+hlv_hold hlv_table table_write_i[353] 355
+hlv_hold hlv_table table_write_i[354] 355
+hlv_hold hlv_table table_write_i[355] 361
+hlv_hold hlv_table table_write_i[356] 361
+hlv_hold hlv_table table_write_i[357] 361
+hlv_hold hlv_table table_write_i[358] 361
+hlv_hold hlv_table table_write_i[359] 361
+hlv_hold hlv_table table_write_i[360] 361
+hlv_hold hlv_table table_write_i[361] 361
+hlv_hold hlv_table table_write_i[362] 361
+hlv_hold hlv_table table_write_i[363] 361
+hlv_hold hlv_table table_write_i[364] 361
+hlv_hold hlv_table table_write_i[365] 361
+hlv_hold hlv_table table_write_i[366] 361
+hlv_hold hlv_table table_write_i[367] 361
+hlv_hold hlv_table table_write_i[368] 361
+hlv_hold hlv_table table_write_i[369] 361
+hlv_hold hlv_table table_write_i[370] 361
+hlv_hold hlv_table table_write_i[371] 361
+hlv_hold hlv_table table_write_i[372] 361
+hlv_hold hlv_table table_write_i[373] 361
+hlv_hold hlv_table table_write_i[374] 361
+hlv_hold hlv_table table_write_i[375] 361
+hlv_hold hlv_table table_write_i[376] 361
+hlv_hold hlv_table table_write_i[377] 361
+hlv_hold hlv_table table_write_i[378] 361
+hlv_hold hlv_table table_write_i[379] 361
+hlv_hold hlv_table table_write_i[380] 361
+hlv_hold hlv_table table_write_i[381] 361
+hlv_hold hlv_table table_write_i[382] 380
+hlv_hold hlv_table table_write_i[383] 380
+hlv_hold hlv_table table_write_i[384] 380
+hlv_hold hlv_table table_write_i[387] 356
+hlv_hold hlv_table table_write_i[388] 356
+hlv_hold hlv_table table_write_i[645] 380
+hlv_hold hlv_table table_write_i[646] 380
+hlv_hold hlv_table table_write_i[647] 361
+hlv_hold hlv_table table_write_i[648] 361
+hlv_hold hlv_table table_write_i[649] 361
+hlv_hold hlv_table table_write_i[650] 361
+hlv_hold hlv_table table_write_i[651] 361
+hlv_hold hlv_table table_write_i[652] 361
+hlv_hold hlv_table table_write_i[653] 361
+hlv_hold hlv_table table_write_i[654] 361
+hlv_hold hlv_table table_write_i[655] 361
+hlv_hold hlv_table table_write_i[656] 361
+hlv_hold hlv_table table_write_i[657] 361
+hlv_hold hlv_table table_write_i[658] 361
+hlv_hold hlv_table table_write_i[659] 361
+hlv_hold hlv_table table_write_i[660] 361
+hlv_hold hlv_table table_write_i[661] 361
+hlv_hold hlv_table table_write_i[662] 361
+hlv_hold hlv_table table_write_i[663] 361
+hlv_hold hlv_table table_write_i[664] 361
+hlv_hold hlv_table table_write_i[665] 361
+hlv_hold hlv_table table_write_i[666] 361
+hlv_hold hlv_table table_write_i[667] 361
+hlv_hold hlv_table table_write_i[668] 361
+hlv_hold hlv_table table_write_i[669] 361
+hlv_hold hlv_table table_write_i[670] 361
+hlv_hold hlv_table table_write_i[671] 361
+hlv_hold hlv_table table_write_i[672] 361
+hlv_hold hlv_table table_write_i[673] 361
+hlv_hold hlv_table table_write_i[674] 361
+hlv_hold hlv_table table_write_i[675] 361
+hlv_hold hlv_table table_write_i[676] 361
+hlv_hold hlv_table table_write_i[677] 361
+hlv_hold hlv_table table_write_i[678] 361
+hlv_hold hlv_table table_write_i[679] 361
+hlv_hold hlv_table table_write_i[680] 361
+hlv_hold hlv_table table_write_i[681] 361
+hlv_hold hlv_table table_write_i[682] 361
+hlv_hold hlv_table table_write_i[683] 361
+hlv_hold hlv_table table_write_i[684] 361
+hlv_hold hlv_table table_write_i[685] 361
+hlv_hold hlv_table table_write_i[686] 361
+hlv_hold hlv_table table_write_i[687] 361
+hlv_hold hlv_table table_write_i[688] 361
+hlv_hold hlv_table table_write_i[689] 361
+hlv_hold hlv_table table_write_i[690] 361
+hlv_hold hlv_table table_write_i[691] 361
+hlv_hold hlv_table table_write_i[692] 361
+hlv_hold hlv_table table_write_i[693] 361
+hlv_hold hlv_table table_write_i[694] 361
+hlv_hold hlv_table table_write_i[695] 361
+hlv_hold hlv_table table_write_i[696] 361
+hlv_hold hlv_table table_write_i[697] 361
+hlv_hold hlv_table table_write_i[698] 361
+hlv_hold hlv_table table_write_i[699] 361
+hlv_hold hlv_table table_write_i[700] 361
+hlv_hold hlv_table table_write_i[701] 361
+hlv_hold hlv_table table_write_i[702] 361
+hlv_hold hlv_table table_write_i[703] 361
+hlv_hold hlv_table table_write_i[704] 361
+hlv_hold hlv_table table_write_i[705] 361
+hlv_hold hlv_table table_write_i[706] 361
+hlv_hold hlv_table table_write_i[707] 361
+hlv_hold hlv_table table_write_i[708] 361
+hlv_hold hlv_table table_write_i[709] 361
+hlv_hold hlv_table table_write_i[710] 361
+hlv_hold hlv_table table_write_i[711] 361
+hlv_hold hlv_table table_write_i[712] 361
+hlv_hold hlv_table table_write_i[713] 361
+hlv_hold hlv_table table_write_i[714] 361
+hlv_hold hlv_table table_write_i[715] 361
+hlv_hold hlv_table table_write_i[716] 361
+hlv_hold hlv_table table_write_i[717] 361
+hlv_hold hlv_table table_write_i[718] 361
+hlv_hold hlv_table table_write_i[719] 361
+hlv_hold hlv_table table_write_i[720] 355
+hlv_hold hlv_table table_write_i[721] 355
+hlv_hold hlv_table table_write_i[722] 355
+hlv_hold hlv_table table_write_i[723] 355
+hlv_hold hlv_table table_write_i[724] 355
+hlv_hold hlv_table table_write_i[725] 355
+hlv_hold hlv_table table_write_i[726] 355
+hlv_hold hlv_table table_write_i[727] 355
+hlv_hold hlv_table table_write_i[728] 355
+hlv_hold hlv_table table_write_i[729] 355
+hlv_hold hlv_table table_write_i[730] 355
+hlv_hold hlv_table table_write_i[731] 355
+hlv_hold hlv_table table_write_i[732] 355
+hlv_hold hlv_table table_write_i[733] 355
+hlv_hold hlv_table table_write_i[734] 355
+hlv_hold hlv_table table_write_i[735] 355
+hlv_hold hlv_table table_write_i[736] 355
+hlv_hold hlv_table table_write_i[737] 355
+hlv_hold hlv_table table_write_i[738] 355
+hlv_hold hlv_table table_write_i[739] 355
+hlv_hold hlv_table table_write_i[740] 355
+hlv_hold hlv_table table_write_i[741] 355
+hlv_hold hlv_table table_write_i[742] 355
+hlv_hold hlv_table table_write_i[743] 355
+hlv_hold hlv_table table_write_i[744] 355
+hlv_hold hlv_table table_write_i[745] 355
+hlv_hold hlv_table table_write_i[746] 355
+hlv_hold hlv_table table_write_i[747] 355
+hlv_hold hlv_table table_write_i[748] 355
+hlv_hold hlv_table table_write_i[749] 355
+hlv_hold hlv_table table_write_i[750] 355
+hlv_hold hlv_table table_write_i[751] 355
+hlv_hold hlv_table table_write_i[752] 355
+hlv_hold hlv_table table_write_i[753] 355
+hlv_hold hlv_table table_write_i[754] 355
+hlv_hold hlv_table table_write_i[755] 355
+hlv_hold hlv_table table_write_i[756] 355
+hlv_hold hlv_table table_write_i[757] 355
+hlv_hold hlv_table table_write_i[758] 355
+hlv_hold hlv_table table_write_i[759] 355
+hlv_hold hlv_table table_write_i[760] 355
+hlv_hold hlv_table table_write_i[761] 355
+hlv_hold hlv_table table_write_i[762] 355
+hlv_hold hlv_table table_write_i[763] 355
+hlv_hold hlv_table table_write_i[764] 355
+hlv_hold hlv_table table_write_i[765] 355
+hlv_hold hlv_table table_write_i[766] 355
+hlv_hold hlv_table table_write_i[767] 355
+hlv_hold hlv_table table_write_i[768] 355
+hlv_hold hlv_table table_write_i[769] 355
+hlv_hold hlv_table table_write_i[770] 355
+hlv_hold hlv_table table_write_i[771] 380
+hlv_hold hlv_table table_write_i[772] 380
+hlv_hold hlv_table table_write_i[773] 380
+hlv_hold hlv_table table_write_i[776] 356
+hlv_hold hlv_table table_write_i[777] 356
+hlv_hold hlv_table table_write_i[1034] 380
+hlv_hold hlv_table table_write_i[1035] 380
+hlv_hold hlv_table table_write_i[1160] 380
+hlv_hold hlv_table table_write_i[1161] 380
+hlv_hold hlv_table table_write_i[1162] 380
+hlv_hold hlv_table table_write_i[1165] 356
+hlv_hold hlv_table table_write_i[1166] 356
+hlv_hold hlv_table table_write_i[1423] 380
+hlv_hold hlv_table table_write_i[1424] 380
+hlv_hold hlv_table table_write_i[1549] 380
+hlv_hold hlv_table table_write_i[1550] 380
+hlv_hold hlv_table table_write_i[1551] 380
+hlv_hold hlv_table table_write_i[1554] 356
+hlv_hold hlv_table table_write_i[1555] 356
+hlv_hold hlv_table table_write_i[1556] 380
+hlv_hold hlv_table table_write_i[1557] 380
+hlv_hold hlv_table table_write_i[1558] 380
+hlv_hold hlv_table table_write_i[1559] 380
+hlv_hold hlv_table table_write_i[1560] 380
+hlv_hold hlv_table table_write_i[1561] 380
+hlv_hold hlv_table table_write_i[1562] 380
+hlv_hold hlv_table table_write_i[1563] 380
+hlv_hold hlv_table table_write_i[1564] 380
+hlv_hold hlv_table table_write_i[1565] 380
+hlv_hold hlv_table table_write_i[1566] 380
+hlv_hold hlv_table table_write_i[1567] 380
+hlv_hold hlv_table table_write_i[1568] 380
+hlv_hold hlv_table table_write_i[1569] 380
+hlv_hold hlv_table table_write_i[1570] 380
+hlv_hold hlv_table table_write_i[1571] 380
+hlv_hold hlv_table table_write_i[1572] 380
+hlv_hold hlv_table table_write_i[1573] 380
+hlv_hold hlv_table table_write_i[1574] 380
+hlv_hold hlv_table table_write_i[1575] 380
+hlv_hold hlv_table table_write_i[1576] 380
+hlv_hold hlv_table table_write_i[1577] 380
+hlv_hold hlv_table table_write_i[1578] 380
+hlv_hold hlv_table table_write_i[1579] 380
+hlv_hold hlv_table table_write_i[1580] 380
+hlv_hold hlv_table table_write_i[1581] 380
+hlv_hold hlv_table table_write_i[1582] 380
+hlv_hold hlv_table table_write_i[1583] 380
+hlv_hold hlv_table table_write_i[1584] 380
+hlv_hold hlv_table table_write_i[1585] 380
+hlv_hold hlv_table table_write_i[1586] 380
+hlv_hold hlv_table table_write_i[1587] 380
+hlv_hold hlv_table table_write_i[1588] 380
+hlv_hold hlv_table table_write_i[1589] 380
+hlv_hold hlv_table table_write_i[1590] 380
+hlv_hold hlv_table table_write_i[1591] 380
+hlv_hold hlv_table table_write_i[1592] 380
+hlv_hold hlv_table table_write_i[1593] 380
+hlv_hold hlv_table table_write_i[1594] 380
+hlv_hold hlv_table table_write_i[1595] 380
+hlv_hold hlv_table table_write_i[1596] 380
+hlv_hold hlv_table table_write_i[1597] 380
+hlv_hold hlv_table table_write_i[1598] 380
+hlv_hold hlv_table table_write_i[1599] 380
+hlv_hold hlv_table table_write_i[1600] 380
+hlv_hold hlv_table table_write_i[1601] 380
+hlv_hold hlv_table table_write_i[1602] 380
+hlv_hold hlv_table table_write_i[1603] 380
+hlv_hold hlv_table table_write_i[1604] 380
+hlv_hold hlv_table table_write_i[1605] 380
+hlv_hold hlv_table table_write_i[1606] 380
+hlv_hold hlv_table table_write_i[1607] 380
+hlv_hold hlv_table table_write_i[1608] 380
+hlv_hold hlv_table table_write_i[1609] 380
+hlv_hold hlv_table table_write_i[1610] 380
+hlv_hold hlv_table table_write_i[1611] 380
+hlv_hold hlv_table table_write_i[1612] 380
+hlv_hold hlv_table table_write_i[1613] 380
+hlv_hold hlv_table table_write_i[1614] 380
+hlv_hold hlv_table table_write_i[1615] 380
+hlv_hold hlv_table table_write_i[1616] 380
+hlv_hold hlv_table table_write_i[1617] 380
+hlv_hold hlv_table table_write_i[1618] 380
+hlv_hold hlv_table table_write_i[1619] 380
+hlv_hold hlv_table table_write_i[1620] 380
+hlv_hold hlv_table table_write_i[1621] 380
+hlv_hold hlv_table table_write_i[1622] 380
+hlv_hold hlv_table table_write_i[1623] 380
+hlv_hold hlv_table table_write_i[1624] 380
+hlv_hold hlv_table table_write_i[1625] 380
+hlv_hold hlv_table table_write_i[1626] 380
+hlv_hold hlv_table table_write_i[1627] 380
+hlv_hold hlv_table table_write_i[1628] 380
+hlv_hold hlv_table table_write_i[1629] 380
+hlv_hold hlv_table table_write_i[1630] 380
+hlv_hold hlv_table table_write_i[1631] 380
+hlv_hold hlv_table table_write_i[1632] 380
+hlv_hold hlv_table table_write_i[1633] 380
+hlv_hold hlv_table table_write_i[1634] 380
+hlv_hold hlv_table table_write_i[1635] 380
+hlv_hold hlv_table table_write_i[1636] 380
+hlv_hold hlv_table table_write_i[1637] 380
+hlv_hold hlv_table table_write_i[1638] 380
+hlv_hold hlv_table table_write_i[1639] 380
+hlv_hold hlv_table table_write_i[1640] 380
+hlv_hold hlv_table table_write_i[1641] 380
+hlv_hold hlv_table table_write_i[1642] 380
+hlv_hold hlv_table table_write_i[1643] 380
+hlv_hold hlv_table table_write_i[1644] 380
+hlv_hold hlv_table table_write_i[1645] 380
+hlv_hold hlv_table table_write_i[1646] 380
+hlv_hold hlv_table table_write_i[1647] 380
+hlv_hold hlv_table table_write_i[1648] 380
+hlv_hold hlv_table table_write_i[1649] 380
+hlv_hold hlv_table table_write_i[1650] 380
+hlv_hold hlv_table table_write_i[1651] 380
+hlv_hold hlv_table table_write_i[1652] 380
+hlv_hold hlv_table table_write_i[1653] 380
+hlv_hold hlv_table table_write_i[1654] 380
+hlv_hold hlv_table table_write_i[1655] 380
+hlv_hold hlv_table table_write_i[1656] 380
+hlv_hold hlv_table table_write_i[1657] 380
+hlv_hold hlv_table table_write_i[1658] 380
+hlv_hold hlv_table table_write_i[1659] 380
+hlv_hold hlv_table table_write_i[1660] 380
+hlv_hold hlv_table table_write_i[1661] 380
+hlv_hold hlv_table table_write_i[1662] 380
+hlv_hold hlv_table table_write_i[1663] 380
+hlv_hold hlv_table table_write_i[1664] 380
+hlv_hold hlv_table table_write_i[1665] 380
+hlv_hold hlv_table table_write_i[1666] 380
+hlv_hold hlv_table table_write_i[1667] 380
+hlv_hold hlv_table table_write_i[1668] 380
+hlv_hold hlv_table table_write_i[1669] 380
+hlv_hold hlv_table table_write_i[1670] 380
+hlv_hold hlv_table table_write_i[1671] 380
+hlv_hold hlv_table table_write_i[1672] 380
+hlv_hold hlv_table table_write_i[1673] 380
+hlv_hold hlv_table table_write_i[1674] 380
+hlv_hold hlv_table table_write_i[1675] 380
+hlv_hold hlv_table table_write_i[1676] 380
+hlv_hold hlv_table table_write_i[1677] 380
+hlv_hold hlv_table table_write_i[1678] 380
+hlv_hold hlv_table table_write_i[1679] 380
+hlv_hold hlv_table table_write_i[1680] 380
+hlv_hold hlv_table table_write_i[1681] 380
+hlv_hold hlv_table table_write_i[1682] 380
+hlv_hold hlv_table table_write_i[1683] 380
+hlv_hold hlv_table table_write_i[1684] 380
+hlv_hold hlv_table table_write_i[1685] 380
+hlv_hold hlv_table table_write_i[1686] 380
+hlv_hold hlv_table table_write_i[1687] 380
+hlv_hold hlv_table table_write_i[1688] 380
+hlv_hold hlv_table table_write_i[1689] 380
+hlv_hold hlv_table table_write_i[1690] 380
+hlv_hold hlv_table table_write_i[1691] 380
+hlv_hold hlv_table table_write_i[1692] 380
+hlv_hold hlv_table table_write_i[1693] 380
+hlv_hold hlv_table table_write_i[1694] 380
+hlv_hold hlv_table table_write_i[1695] 380
+hlv_hold hlv_table table_write_i[1696] 380
+hlv_hold hlv_table table_write_i[1697] 380
+hlv_hold hlv_table table_write_i[1698] 380
+hlv_hold hlv_table table_write_i[1699] 380
+hlv_hold hlv_table table_write_i[1700] 380
+hlv_hold hlv_table table_write_i[1701] 380
+hlv_hold hlv_table table_write_i[1702] 380
+hlv_hold hlv_table table_write_i[1703] 380
+hlv_hold hlv_table table_write_i[1704] 380
+hlv_hold hlv_table table_write_i[1705] 380
+hlv_hold hlv_table table_write_i[1706] 380
+hlv_hold hlv_table table_write_i[1707] 380
+hlv_hold hlv_table table_write_i[1708] 380
+hlv_hold hlv_table table_write_i[1709] 380
+hlv_hold hlv_table table_write_i[1710] 380
+hlv_hold hlv_table table_write_i[1711] 380
+hlv_hold hlv_table table_write_i[1712] 380
+hlv_hold hlv_table table_write_i[1713] 380
+hlv_hold hlv_table table_write_i[1714] 380
+hlv_hold hlv_table table_write_i[1715] 380
+hlv_hold hlv_table table_write_i[1716] 380
+hlv_hold hlv_table table_write_i[1717] 380
+hlv_hold hlv_table table_write_i[1718] 380
+hlv_hold hlv_table table_write_i[1719] 380
+hlv_hold hlv_table table_write_i[1720] 380
+hlv_hold hlv_table table_write_i[1721] 380
+hlv_hold hlv_table table_write_i[1722] 380
+hlv_hold hlv_table table_write_i[1723] 380
+hlv_hold hlv_table table_write_i[1724] 380
+hlv_hold hlv_table table_write_i[1725] 380
+hlv_hold hlv_table table_write_i[1726] 380
+hlv_hold hlv_table table_write_i[1727] 380
+hlv_hold hlv_table table_write_i[1728] 380
+hlv_hold hlv_table table_write_i[1729] 380
+hlv_hold hlv_table table_write_i[1730] 380
+hlv_hold hlv_table table_write_i[1731] 380
+hlv_hold hlv_table table_write_i[1732] 380
+hlv_hold hlv_table table_write_i[1733] 380
+hlv_hold hlv_table table_write_i[1734] 380
+hlv_hold hlv_table table_write_i[1735] 380
+hlv_hold hlv_table table_write_i[1736] 380
+hlv_hold hlv_table table_write_i[1737] 380
+hlv_hold hlv_table table_write_i[1738] 380
+hlv_hold hlv_table table_write_i[1739] 380
+hlv_hold hlv_table table_write_i[1740] 380
+hlv_hold hlv_table table_write_i[1741] 380
+hlv_hold hlv_table table_write_i[1742] 380
+hlv_hold hlv_table table_write_i[1743] 380
+hlv_hold hlv_table table_write_i[1744] 380
+hlv_hold hlv_table table_write_i[1745] 380
+hlv_hold hlv_table table_write_i[1746] 380
+hlv_hold hlv_table table_write_i[1747] 380
+hlv_hold hlv_table table_write_i[1748] 380
+hlv_hold hlv_table table_write_i[1749] 380
+hlv_hold hlv_table table_write_i[1750] 380
+hlv_hold hlv_table table_write_i[1751] 380
+hlv_hold hlv_table table_write_i[1752] 380
+hlv_hold hlv_table table_write_i[1753] 380
+hlv_hold hlv_table table_write_i[1754] 380
+hlv_hold hlv_table table_write_i[1755] 380
+hlv_hold hlv_table table_write_i[1756] 380
+hlv_hold hlv_table table_write_i[1757] 380
+hlv_hold hlv_table table_write_i[1758] 380
+hlv_hold hlv_table table_write_i[1759] 380
+hlv_hold hlv_table table_write_i[1760] 380
+hlv_hold hlv_table table_write_i[1761] 380
+hlv_hold hlv_table table_write_i[1762] 380
+hlv_hold hlv_table table_write_i[1763] 380
+hlv_hold hlv_table table_write_i[1764] 380
+hlv_hold hlv_table table_write_i[1765] 380
+hlv_hold hlv_table table_write_i[1766] 380
+hlv_hold hlv_table table_write_i[1767] 380
+hlv_hold hlv_table table_write_i[1768] 380
+hlv_hold hlv_table table_write_i[1769] 380
+hlv_hold hlv_table table_write_i[1770] 380
+hlv_hold hlv_table table_write_i[1771] 380
+hlv_hold hlv_table table_write_i[1772] 380
+hlv_hold hlv_table table_write_i[1773] 380
+hlv_hold hlv_table table_write_i[1774] 380
+hlv_hold hlv_table table_write_i[1775] 380
+hlv_hold hlv_table table_write_i[1776] 380
+hlv_hold hlv_table table_write_i[1777] 380
+hlv_hold hlv_table table_write_i[1778] 380
+hlv_hold hlv_table table_write_i[1779] 380
+hlv_hold hlv_table table_write_i[1780] 380
+hlv_hold hlv_table table_write_i[1781] 380
+hlv_hold hlv_table table_write_i[1782] 380
+hlv_hold hlv_table table_write_i[1783] 380
+hlv_hold hlv_table table_write_i[1784] 380
+hlv_hold hlv_table table_write_i[1785] 380
+hlv_hold hlv_table table_write_i[1786] 380
+hlv_hold hlv_table table_write_i[1787] 380
+hlv_hold hlv_table table_write_i[1788] 380
+hlv_hold hlv_table table_write_i[1789] 380
+hlv_hold hlv_table table_write_i[1790] 380
+hlv_hold hlv_table table_write_i[1791] 380
+hlv_hold hlv_table table_write_i[1792] 380
+hlv_hold hlv_table table_write_i[1793] 380
+hlv_hold hlv_table table_write_i[1794] 380
+hlv_hold hlv_table table_write_i[1795] 380
+hlv_hold hlv_table table_write_i[1796] 380
+hlv_hold hlv_table table_write_i[1797] 380
+hlv_hold hlv_table table_write_i[1798] 380
+hlv_hold hlv_table table_write_i[1799] 380
+hlv_hold hlv_table table_write_i[1800] 380
+hlv_hold hlv_table table_write_i[1801] 380
+hlv_hold hlv_table table_write_i[1802] 380
+hlv_hold hlv_table table_write_i[1803] 380
+hlv_hold hlv_table table_write_i[1804] 380
+hlv_hold hlv_table table_write_i[1805] 380
+hlv_hold hlv_table table_write_i[1806] 380
+hlv_hold hlv_table table_write_i[1807] 380
+hlv_hold hlv_table table_write_i[1808] 380
+hlv_hold hlv_table table_write_i[1809] 380
+hlv_hold hlv_table table_write_i[1810] 380
+hlv_hold hlv_table table_write_i[1811] 380
+hlv_hold hlv_table table_write_i[1812] 380
+hlv_hold hlv_table table_write_i[1813] 380
+hlv_hold hlv_table table_write_i[1814] 352
+hlv_hold hlv_table table_write_i[1815] 352
+hlv_hold hlv_table table_write_i[1816] 352
+hlv_hold hlv_table table_write_i[1817] 352
+hlv_hold hlv_table table_write_i[1818] 352
+hlv_hold hlv_table table_write_i[1819] 352
+hlv_hold hlv_table table_write_i[1820] 352
+hlv_hold hlv_table table_write_i[1821] 352
+hlv_hold hlv_table table_write_i[1822] 352
+hlv_hold hlv_table table_write_i[1823] 352
+hlv_hold hlv_table table_write_i[1824] 352
+hlv_hold hlv_table table_write_i[1825] 352
+hlv_hold hlv_table table_write_i[1826] 352
+hlv_hold hlv_table table_write_i[1827] 352
+hlv_hold hlv_table table_write_i[1828] 352
+hlv_hold hlv_table table_write_i[1829] 352
+hlv_hold hlv_table table_write_i[1830] 352
+hlv_hold hlv_table table_write_i[1831] 352
+hlv_hold hlv_table table_write_i[1832] 352
+hlv_hold hlv_table table_write_i[1833] 352
+hlv_hold hlv_table table_write_i[1834] 352
+hlv_hold hlv_table table_write_i[1835] 352
+hlv_hold hlv_table table_write_i[1836] 352
+hlv_hold hlv_table table_write_i[1837] 352
+hlv_hold hlv_table table_write_i[1838] 352
+hlv_hold hlv_table table_write_i[1839] 352
+hlv_hold hlv_table table_write_i[1840] 352
+hlv_hold hlv_table table_write_i[1841] 352
+hlv_hold hlv_table table_write_i[1842] 352
+hlv_hold hlv_table table_write_i[1843] 352
+hlv_hold hlv_table table_write_i[1844] 352
+hlv_hold hlv_table table_write_i[1845] 352
+hlv_hold hlv_table table_write_i[1846] 352
+hlv_hold hlv_table table_write_i[1847] 352
+hlv_hold hlv_table table_write_i[1848] 352
+hlv_hold hlv_table table_write_i[1849] 352
+hlv_hold hlv_table table_write_i[1850] 352
+hlv_hold hlv_table table_write_i[1851] 352
+hlv_hold hlv_table table_write_i[1852] 352
+hlv_hold hlv_table table_write_i[1853] 352
+hlv_hold hlv_table table_write_i[1854] 352
+hlv_hold hlv_table table_write_i[1855] 352
+hlv_hold hlv_table table_write_i[1856] 352
+hlv_hold hlv_table table_write_i[1857] 352
+hlv_hold hlv_table table_write_i[1858] 352
+hlv_hold hlv_table table_write_i[1859] 352
+hlv_hold hlv_table table_write_i[1860] 352
+hlv_hold hlv_table table_write_i[1861] 352
+hlv_hold hlv_table table_write_i[1862] 352
+hlv_hold hlv_table table_write_i[1863] 352
+hlv_hold hlv_table table_write_i[1864] 352
+hlv_hold hlv_table table_write_i[1865] 352
+hlv_hold hlv_table table_write_i[1866] 352
+hlv_hold hlv_table table_write_i[1867] 352
+hlv_hold hlv_table table_write_i[1868] 352
+hlv_hold hlv_table table_write_i[1869] 352
+hlv_hold hlv_table table_write_i[1870] 352
+hlv_hold hlv_table table_write_i[1871] 352
+hlv_hold hlv_table table_write_i[1872] 352
+hlv_hold hlv_table table_write_i[1873] 352
+hlv_hold hlv_table table_write_i[1874] 352
+hlv_hold hlv_table table_write_i[1875] 352
+hlv_hold hlv_table table_write_i[1876] 355
+hlv_hold hlv_table table_write_i[1877] 355
+hlv_hold hlv_table table_write_i[1878] 355
+hlv_hold hlv_table table_write_i[1879] 355
+hlv_hold hlv_table table_write_i[1880] 355
+hlv_hold hlv_table table_write_i[1881] 355
+hlv_hold hlv_table table_write_i[1882] 355
+hlv_hold hlv_table table_write_i[1883] 355
+hlv_hold hlv_table table_write_i[1884] 355
+hlv_hold hlv_table table_write_i[1885] 355
+hlv_hold hlv_table table_write_i[1886] 355
+hlv_hold hlv_table table_write_i[1887] 355
+hlv_hold hlv_table table_write_i[1888] 355
+hlv_hold hlv_table table_write_i[1889] 355
+hlv_hold hlv_table table_write_i[1890] 355
+hlv_hold hlv_table table_write_i[1891] 355
+hlv_hold hlv_table table_write_i[1892] 355
+hlv_hold hlv_table table_write_i[1893] 355
+hlv_hold hlv_table table_write_i[1894] 355
+hlv_hold hlv_table table_write_i[1895] 355
+hlv_hold hlv_table table_write_i[1896] 355
+hlv_hold hlv_table table_write_i[1897] 355
+hlv_hold hlv_table table_write_i[1898] 355
+hlv_hold hlv_table table_write_i[1899] 355
+hlv_hold hlv_table table_write_i[1900] 355
+hlv_hold hlv_table table_write_i[1901] 355
+hlv_hold hlv_table table_write_i[1902] 355
+hlv_hold hlv_table table_write_i[1903] 355
+hlv_hold hlv_table table_write_i[1904] 355
+hlv_hold hlv_table table_write_i[1905] 355
+hlv_hold hlv_table table_write_i[1906] 355
+hlv_hold hlv_table table_write_i[1907] 355
+hlv_hold hlv_table table_write_i[1908] 355
+hlv_hold hlv_table table_write_i[1909] 355
+hlv_hold hlv_table table_write_i[1910] 355
+hlv_hold hlv_table table_write_i[1911] 361
+hlv_hold hlv_table table_write_i[1912] 361
+hlv_hold hlv_table table_write_i[1913] 361
+hlv_hold hlv_table table_write_i[1914] 361
+hlv_hold hlv_table table_write_i[1915] 361
+hlv_hold hlv_table table_write_i[1916] 361
+hlv_hold hlv_table table_write_i[1917] 361
+hlv_hold hlv_table table_write_i[1918] 361
+hlv_hold hlv_table table_write_i[1919] 361
+hlv_hold hlv_table table_write_i[1920] 361
+hlv_hold hlv_table table_write_i[1921] 361
+hlv_hold hlv_table table_write_i[1922] 361
+hlv_hold hlv_table table_write_i[1923] 361
+hlv_hold hlv_table table_write_i[1924] 361
+hlv_hold hlv_table table_write_i[1925] 361
+hlv_hold hlv_table table_write_i[1926] 361
+hlv_hold hlv_table table_write_i[1927] 361
+hlv_hold hlv_table table_write_i[1928] 361
+hlv_hold hlv_table table_write_i[1929] 361
+hlv_hold hlv_table table_write_i[1930] 361
+hlv_hold hlv_table table_write_i[1931] 361
+hlv_hold hlv_table table_write_i[1932] 361
+hlv_hold hlv_table table_write_i[1933] 361
+hlv_hold hlv_table table_write_i[1934] 361
+hlv_hold hlv_table table_write_i[1935] 361
+hlv_hold hlv_table table_write_i[1936] 361
+hlv_hold hlv_table table_write_i[1937] 361
+hlv_hold hlv_table table_write_i[1938] 380
+hlv_hold hlv_table table_write_i[1939] 380
+hlv_hold hlv_table table_write_i[1940] 380
+hlv_hold hlv_table table_write_i[1943] 356
+hlv_hold hlv_table table_write_i[1944] 356
+hlv_hold hlv_table table_write_i[2201] 380
+hlv_hold hlv_table table_write_i[2202] 380
+hlv_hold hlv_table table_write_i[2203] 361
+hlv_hold hlv_table table_write_i[2204] 361
+hlv_hold hlv_table table_write_i[2205] 361
+hlv_hold hlv_table table_write_i[2206] 361
+hlv_hold hlv_table table_write_i[2207] 361
+hlv_hold hlv_table table_write_i[2208] 361
+hlv_hold hlv_table table_write_i[2209] 361
+hlv_hold hlv_table table_write_i[2210] 361
+hlv_hold hlv_table table_write_i[2211] 361
+hlv_hold hlv_table table_write_i[2212] 361
+hlv_hold hlv_table table_write_i[2213] 361
+hlv_hold hlv_table table_write_i[2214] 361
+hlv_hold hlv_table table_write_i[2215] 361
+hlv_hold hlv_table table_write_i[2216] 361
+hlv_hold hlv_table table_write_i[2217] 361
+hlv_hold hlv_table table_write_i[2218] 361
+hlv_hold hlv_table table_write_i[2219] 361
+hlv_hold hlv_table table_write_i[2220] 361
+hlv_hold hlv_table table_write_i[2221] 361
+hlv_hold hlv_table table_write_i[2222] 361
+hlv_hold hlv_table table_write_i[2223] 361
+hlv_hold hlv_table table_write_i[2224] 361
+hlv_hold hlv_table table_write_i[2225] 361
+hlv_hold hlv_table table_write_i[2226] 361
+hlv_hold hlv_table table_write_i[2227] 361
+hlv_hold hlv_table table_write_i[2228] 361
+hlv_hold hlv_table table_write_i[2229] 361
+hlv_hold hlv_table table_write_i[2230] 361
+hlv_hold hlv_table table_write_i[2231] 361
+hlv_hold hlv_table table_write_i[2232] 361
+hlv_hold hlv_table table_write_i[2233] 361
+hlv_hold hlv_table table_write_i[2234] 361
+hlv_hold hlv_table table_write_i[2235] 361
+hlv_hold hlv_table table_write_i[2236] 361
+hlv_hold hlv_table table_write_i[2237] 361
+hlv_hold hlv_table table_write_i[2238] 361
+hlv_hold hlv_table table_write_i[2239] 361
+hlv_hold hlv_table table_write_i[2240] 361
+hlv_hold hlv_table table_write_i[2241] 361
+hlv_hold hlv_table table_write_i[2242] 361
+hlv_hold hlv_table table_write_i[2243] 361
+hlv_hold hlv_table table_write_i[2244] 361
+hlv_hold hlv_table table_write_i[2245] 361
+hlv_hold hlv_table table_write_i[2246] 361
+hlv_hold hlv_table table_write_i[2247] 361
+hlv_hold hlv_table table_write_i[2248] 361
+hlv_hold hlv_table table_write_i[2249] 361
+hlv_hold hlv_table table_write_i[2250] 361
+hlv_hold hlv_table table_write_i[2251] 361
+hlv_hold hlv_table table_write_i[2252] 361
+hlv_hold hlv_table table_write_i[2253] 361
+hlv_hold hlv_table table_write_i[2254] 361
+hlv_hold hlv_table table_write_i[2255] 361
+hlv_hold hlv_table table_write_i[2256] 361
+hlv_hold hlv_table table_write_i[2257] 361
+hlv_hold hlv_table table_write_i[2258] 361
+hlv_hold hlv_table table_write_i[2259] 361
+hlv_hold hlv_table table_write_i[2260] 361
+hlv_hold hlv_table table_write_i[2261] 361
+hlv_hold hlv_table table_write_i[2262] 361
+hlv_hold hlv_table table_write_i[2263] 361
+hlv_hold hlv_table table_write_i[2264] 361
+hlv_hold hlv_table table_write_i[2265] 361
+hlv_hold hlv_table table_write_i[2266] 361
+hlv_hold hlv_table table_write_i[2267] 361
+hlv_hold hlv_table table_write_i[2268] 361
+hlv_hold hlv_table table_write_i[2269] 361
+hlv_hold hlv_table table_write_i[2270] 361
+hlv_hold hlv_table table_write_i[2271] 361
+hlv_hold hlv_table table_write_i[2272] 361
+hlv_hold hlv_table table_write_i[2273] 361
+hlv_hold hlv_table table_write_i[2274] 361
+hlv_hold hlv_table table_write_i[2275] 361
+hlv_hold hlv_table table_write_i[2276] 355
+hlv_hold hlv_table table_write_i[2277] 355
+hlv_hold hlv_table table_write_i[2278] 355
+hlv_hold hlv_table table_write_i[2279] 355
+hlv_hold hlv_table table_write_i[2280] 355
+hlv_hold hlv_table table_write_i[2281] 355
+hlv_hold hlv_table table_write_i[2282] 355
+hlv_hold hlv_table table_write_i[2283] 355
+hlv_hold hlv_table table_write_i[2284] 355
+hlv_hold hlv_table table_write_i[2285] 355
+hlv_hold hlv_table table_write_i[2286] 355
+hlv_hold hlv_table table_write_i[2287] 355
+hlv_hold hlv_table table_write_i[2288] 355
+hlv_hold hlv_table table_write_i[2289] 355
+hlv_hold hlv_table table_write_i[2290] 355
+hlv_hold hlv_table table_write_i[2291] 355
+hlv_hold hlv_table table_write_i[2292] 355
+hlv_hold hlv_table table_write_i[2293] 355
+hlv_hold hlv_table table_write_i[2294] 355
+hlv_hold hlv_table table_write_i[2295] 355
+hlv_hold hlv_table table_write_i[2296] 355
+hlv_hold hlv_table table_write_i[2297] 355
+hlv_hold hlv_table table_write_i[2298] 355
+hlv_hold hlv_table table_write_i[2299] 355
+hlv_hold hlv_table table_write_i[2300] 355
+hlv_hold hlv_table table_write_i[2301] 355
+hlv_hold hlv_table table_write_i[2302] 355
+hlv_hold hlv_table table_write_i[2303] 355
+hlv_hold hlv_table table_write_i[2304] 355
+hlv_hold hlv_table table_write_i[2305] 355
+hlv_hold hlv_table table_write_i[2306] 355
+hlv_hold hlv_table table_write_i[2307] 355
+hlv_hold hlv_table table_write_i[2308] 355
+hlv_hold hlv_table table_write_i[2309] 355
+hlv_hold hlv_table table_write_i[2310] 355
+hlv_hold hlv_table table_write_i[2311] 355
+hlv_hold hlv_table table_write_i[2312] 355
+hlv_hold hlv_table table_write_i[2313] 355
+hlv_hold hlv_table table_write_i[2314] 355
+hlv_hold hlv_table table_write_i[2315] 355
+hlv_hold hlv_table table_write_i[2316] 355
+hlv_hold hlv_table table_write_i[2317] 355
+hlv_hold hlv_table table_write_i[2318] 355
+hlv_hold hlv_table table_write_i[2319] 355
+hlv_hold hlv_table table_write_i[2320] 355
+hlv_hold hlv_table table_write_i[2321] 355
+hlv_hold hlv_table table_write_i[2322] 355
+hlv_hold hlv_table table_write_i[2323] 355
+hlv_hold hlv_table table_write_i[2324] 355
+hlv_hold hlv_table table_write_i[2325] 355
+hlv_hold hlv_table table_write_i[2326] 355
+hlv_hold hlv_table table_write_i[2327] 380
+hlv_hold hlv_table table_write_i[2328] 380
+hlv_hold hlv_table table_write_i[2329] 380
+hlv_hold hlv_table table_write_i[2332] 356
+hlv_hold hlv_table table_write_i[2333] 356
+hlv_hold hlv_table table_write_i[2590] 380
+hlv_hold hlv_table table_write_i[2591] 380
+hlv_hold hlv_table table_write_i[2716] 380
+hlv_hold hlv_table table_write_i[2717] 380
+hlv_hold hlv_table table_write_i[2718] 380
+hlv_hold hlv_table table_write_i[2721] 356
+hlv_hold hlv_table table_write_i[2722] 356
+hlv_hold hlv_table table_write_i[2979] 380
+hlv_hold hlv_table table_write_i[2980] 380
+hlv_hold hlv_table table_write_i[3105] 380
+hlv_hold hlv_table table_write_i[3106] 380
+hlv_hold hlv_table table_write_i[3107] 380
+hlv_hold hlv_table table_write_i[3110] 356
+hlv_hold hlv_table table_write_i[3111] 356
+hlv_hold hlv_table value_rd_en_i 380
+hlv_hold hlv_table value_rd_row_i 380
+hlv_hold hlv_train_lane counter_rd_en_o 380
+hlv_hold hlv_train_lane counter_rd_row_o 380
+hlv_hold hlv_train_lane counter_write_o[0] 341
+hlv_hold hlv_train_lane counter_write_o[1] 341
+hlv_hold hlv_train_lane counter_write_o[2] 341
+hlv_hold hlv_train_lane counter_write_o[3] 341
+hlv_hold hlv_train_lane counter_write_o[4] 341
+hlv_hold hlv_train_lane counter_write_o[5] 341
+hlv_hold hlv_train_lane counter_write_o[6] 341
+hlv_hold hlv_train_lane counter_write_o[7] 341
+hlv_hold hlv_train_lane counter_write_o[8] 341
+hlv_hold hlv_train_lane counter_write_o[9] 341
+hlv_hold hlv_train_lane counter_write_o[10] 341
+hlv_hold hlv_train_lane counter_write_o[11] 341
+hlv_hold hlv_train_lane counter_write_o[12] 341
+hlv_hold hlv_train_lane counter_write_o[13] 341
+hlv_hold hlv_train_lane counter_write_o[14] 341
+hlv_hold hlv_train_lane counter_write_o[15] 341
+hlv_hold hlv_train_lane counter_write_o[16] 341
+hlv_hold hlv_train_lane counter_write_o[17] 341
+hlv_hold hlv_train_lane counter_write_o[18] 341
+hlv_hold hlv_train_lane counter_write_o[19] 341
+hlv_hold hlv_train_lane counter_write_o[20] 341
+hlv_hold hlv_train_lane counter_write_o[21] 341
+hlv_hold hlv_train_lane counter_write_o[22] 341
+hlv_hold hlv_train_lane counter_write_o[23] 341
+hlv_hold hlv_train_lane counter_write_o[24] 341
+hlv_hold hlv_train_lane counter_write_o[25] 341
+hlv_hold hlv_train_lane counter_write_o[26] 341
+hlv_hold hlv_train_lane counter_write_o[27] 341
+hlv_hold hlv_train_lane counter_write_o[28] 341
+hlv_hold hlv_train_lane counter_write_o[29] 341
+hlv_hold hlv_train_lane counter_write_o[30] 341
+hlv_hold hlv_train_lane counter_write_o[31] 341
+hlv_hold hlv_train_lane counter_write_o[32] 341
+hlv_hold hlv_train_lane counter_write_o[33] 341
+hlv_hold hlv_train_lane counter_write_o[34] 341
+hlv_hold hlv_train_lane counter_write_o[35] 341
+hlv_hold hlv_train_lane counter_write_o[36] 341
+hlv_hold hlv_train_lane counter_write_o[37] 341
+hlv_hold hlv_train_lane counter_write_o[38] 341
+hlv_hold hlv_train_lane counter_write_o[39] 340
+hlv_hold hlv_train_lane counter_write_o[40] 317
+hlv_hold hlv_train_lane counter_write_o[41] 318
+hlv_hold hlv_train_lane counter_write_o[42] 318
+hlv_hold hlv_train_lane counter_write_o[43] 318
+hlv_hold hlv_train_lane counter_write_o[44] 318
+hlv_hold hlv_train_lane counter_write_o[45] 317
+hlv_hold hlv_train_lane counter_write_o[46] 318
+hlv_hold hlv_train_lane counter_write_o[47] 337
+hlv_hold hlv_train_lane counter_write_o[48] 341
+hlv_hold hlv_train_lane counter_write_o[49] 341
+hlv_hold hlv_train_lane counter_write_o[50] 341
+hlv_hold hlv_train_lane counter_write_o[51] 341
+hlv_hold hlv_train_lane counter_write_o[52] 340
+hlv_hold hlv_train_lane counter_write_o[53] 341
+hlv_hold hlv_train_lane counter_write_o[54] 341
+hlv_hold hlv_train_lane counter_write_o[55] 341
+hlv_hold hlv_train_lane counter_write_o[56] 341
+hlv_hold hlv_train_lane counter_write_o[57] 341
+hlv_hold hlv_train_lane counter_write_o[58] 341
+hlv_hold hlv_train_lane counter_write_o[59] 341
+hlv_hold hlv_train_lane counter_write_o[60] 341
+hlv_hold hlv_train_lane counter_write_o[61] 341
+hlv_hold hlv_train_lane counter_write_o[62] 341
+hlv_hold hlv_train_lane counter_write_o[63] 341
+hlv_hold hlv_train_lane counter_write_o[64] 341
+hlv_hold hlv_train_lane counter_write_o[65] 341
+hlv_hold hlv_train_lane counter_write_o[66] 341
+hlv_hold hlv_train_lane counter_write_o[67] 341
+hlv_hold hlv_train_lane counter_write_o[68] 341
+hlv_hold hlv_train_lane counter_write_o[69] 341
+hlv_hold hlv_train_lane counter_write_o[70] 341
+hlv_hold hlv_train_lane counter_write_o[71] 340
+hlv_hold hlv_train_lane counter_write_o[72] 341
+hlv_hold hlv_train_lane counter_write_o[73] 341
+hlv_hold hlv_train_lane counter_write_o[74] 341
+hlv_hold hlv_train_lane counter_write_o[75] 341
+hlv_hold hlv_train_lane counter_write_o[76] 341
+hlv_hold hlv_train_lane counter_write_o[77] 341
+hlv_hold hlv_train_lane counter_write_o[78] 341
+hlv_hold hlv_train_lane counter_write_o[79] 341
+hlv_hold hlv_train_lane counter_write_o[80] 341
+hlv_hold hlv_train_lane counter_write_o[81] 341
+hlv_hold hlv_train_lane counter_write_o[82] 341
+hlv_hold hlv_train_lane counter_write_o[83] 341
+hlv_hold hlv_train_lane counter_write_o[84] 341
+hlv_hold hlv_train_lane counter_write_o[85] 341
+hlv_hold hlv_train_lane counter_write_o[86] 341
+hlv_hold hlv_train_lane counter_write_o[87] 341
+hlv_hold hlv_train_lane counter_write_o[88] 316
+hlv_hold hlv_train_lane counter_write_o[89] 318
+hlv_hold hlv_train_lane counter_write_o[90] 318
+hlv_hold hlv_train_lane counter_write_o[91] 318
+hlv_hold hlv_train_lane counter_write_o[92] 318
+hlv_hold hlv_train_lane counter_write_o[93] 318
+hlv_hold hlv_train_lane counter_write_o[94] 318
+hlv_hold hlv_train_lane counter_write_o[95] 337
+hlv_hold hlv_train_lane counter_write_o[96] 341
+hlv_hold hlv_train_lane counter_write_o[97] 341
+hlv_hold hlv_train_lane counter_write_o[98] 341
+hlv_hold hlv_train_lane counter_write_o[99] 341
+hlv_hold hlv_train_lane counter_write_o[100] 340
+hlv_hold hlv_train_lane counter_write_o[101] 341
+hlv_hold hlv_train_lane counter_write_o[102] 341
+hlv_hold hlv_train_lane counter_write_o[103] 341
+hlv_hold hlv_train_lane counter_write_o[104] 341
+hlv_hold hlv_train_lane counter_write_o[105] 341
+hlv_hold hlv_train_lane counter_write_o[106] 341
+hlv_hold hlv_train_lane counter_write_o[107] 341
+hlv_hold hlv_train_lane counter_write_o[108] 341
+hlv_hold hlv_train_lane counter_write_o[109] 341
+hlv_hold hlv_train_lane counter_write_o[110] 340
+hlv_hold hlv_train_lane counter_write_o[111] 341
+hlv_hold hlv_train_lane counter_write_o[112] 341
+hlv_hold hlv_train_lane counter_write_o[113] 341
+hlv_hold hlv_train_lane counter_write_o[114] 341
+hlv_hold hlv_train_lane counter_write_o[115] 341
+hlv_hold hlv_train_lane counter_write_o[116] 341
+hlv_hold hlv_train_lane counter_write_o[117] 341
+hlv_hold hlv_train_lane counter_write_o[118] 340
+hlv_hold hlv_train_lane counter_write_o[119] 340
+hlv_hold hlv_train_lane counter_write_o[120] 341
+hlv_hold hlv_train_lane counter_write_o[121] 341
+hlv_hold hlv_train_lane counter_write_o[122] 341
+hlv_hold hlv_train_lane counter_write_o[123] 340
+hlv_hold hlv_train_lane counter_write_o[124] 340
+hlv_hold hlv_train_lane counter_write_o[125] 341
+hlv_hold hlv_train_lane counter_write_o[126] 341
+hlv_hold hlv_train_lane counter_write_o[127] 341
+hlv_hold hlv_train_lane counter_write_o[128] 340
+hlv_hold hlv_train_lane counter_write_o[129] 341
+hlv_hold hlv_train_lane counter_write_o[130] 340
+hlv_hold hlv_train_lane counter_write_o[131] 341
+hlv_hold hlv_train_lane counter_write_o[132] 341
+hlv_hold hlv_train_lane counter_write_o[133] 340
+hlv_hold hlv_train_lane counter_write_o[134] 340
+hlv_hold hlv_train_lane counter_write_o[135] 341
+hlv_hold hlv_train_lane counter_write_o[136] 317
+hlv_hold hlv_train_lane counter_write_o[137] 318
+hlv_hold hlv_train_lane counter_write_o[138] 318
+hlv_hold hlv_train_lane counter_write_o[139] 318
+hlv_hold hlv_train_lane counter_write_o[140] 318
+hlv_hold hlv_train_lane counter_write_o[141] 318
+hlv_hold hlv_train_lane counter_write_o[142] 318
+hlv_hold hlv_train_lane counter_write_o[143] 337
+hlv_hold hlv_train_lane counter_write_o[144] 341
+hlv_hold hlv_train_lane counter_write_o[145] 341
+hlv_hold hlv_train_lane counter_write_o[146] 340
+hlv_hold hlv_train_lane counter_write_o[147] 341
+hlv_hold hlv_train_lane counter_write_o[148] 341
+hlv_hold hlv_train_lane counter_write_o[149] 340
+hlv_hold hlv_train_lane counter_write_o[150] 341
+hlv_hold hlv_train_lane counter_write_o[151] 341
+hlv_hold hlv_train_lane counter_write_o[152] 341
+hlv_hold hlv_train_lane counter_write_o[153] 341
+hlv_hold hlv_train_lane counter_write_o[154] 340
+hlv_hold hlv_train_lane counter_write_o[155] 341
+hlv_hold hlv_train_lane counter_write_o[156] 341
+hlv_hold hlv_train_lane counter_write_o[157] 341
+hlv_hold hlv_train_lane counter_write_o[158] 341
+hlv_hold hlv_train_lane counter_write_o[159] 340
+hlv_hold hlv_train_lane counter_write_o[160] 341
+hlv_hold hlv_train_lane counter_write_o[161] 341
+hlv_hold hlv_train_lane counter_write_o[162] 341
+hlv_hold hlv_train_lane counter_write_o[163] 341
+hlv_hold hlv_train_lane counter_write_o[164] 341
+hlv_hold hlv_train_lane counter_write_o[165] 341
+hlv_hold hlv_train_lane counter_write_o[166] 340
+hlv_hold hlv_train_lane counter_write_o[167] 341
+hlv_hold hlv_train_lane counter_write_o[168] 341
+hlv_hold hlv_train_lane counter_write_o[169] 341
+hlv_hold hlv_train_lane counter_write_o[170] 341
+hlv_hold hlv_train_lane counter_write_o[171] 340
+hlv_hold hlv_train_lane counter_write_o[172] 341
+hlv_hold hlv_train_lane counter_write_o[173] 341
+hlv_hold hlv_train_lane counter_write_o[174] 341
+hlv_hold hlv_train_lane counter_write_o[175] 341
+hlv_hold hlv_train_lane counter_write_o[176] 341
+hlv_hold hlv_train_lane counter_write_o[177] 340
+hlv_hold hlv_train_lane counter_write_o[178] 340
+hlv_hold hlv_train_lane counter_write_o[179] 341
+hlv_hold hlv_train_lane counter_write_o[180] 341
+hlv_hold hlv_train_lane counter_write_o[181] 341
+hlv_hold hlv_train_lane counter_write_o[182] 341
+hlv_hold hlv_train_lane counter_write_o[183] 341
+hlv_hold hlv_train_lane counter_write_o[184] 317
+hlv_hold hlv_train_lane counter_write_o[185] 317
+hlv_hold hlv_train_lane counter_write_o[186] 318
+hlv_hold hlv_train_lane counter_write_o[187] 318
+hlv_hold hlv_train_lane counter_write_o[188] 318
+hlv_hold hlv_train_lane counter_write_o[189] 318
+hlv_hold hlv_train_lane counter_write_o[190] 318
+hlv_hold hlv_train_lane counter_write_o[191] 337
+hlv_hold hlv_train_lane issue_i 100
+hlv_hold hlv_train_lane landing_meta_o[0] 352
+hlv_hold hlv_train_lane landing_meta_o[1] 352
+hlv_hold hlv_train_lane landing_meta_o[2] 352
+hlv_hold hlv_train_lane landing_meta_o[3] 352
+hlv_hold hlv_train_lane landing_meta_o[4] 352
+hlv_hold hlv_train_lane landing_meta_o[5] 352
+hlv_hold hlv_train_lane landing_meta_o[6] 352
+hlv_hold hlv_train_lane landing_meta_o[7] 352
+hlv_hold hlv_train_lane landing_meta_o[8] 352
+hlv_hold hlv_train_lane landing_meta_o[9] 352
+hlv_hold hlv_train_lane landing_meta_o[10] 352
+hlv_hold hlv_train_lane landing_meta_o[11] 352
+hlv_hold hlv_train_lane landing_meta_o[12] 352
+hlv_hold hlv_train_lane landing_meta_o[13] 352
+hlv_hold hlv_train_lane landing_meta_o[14] 352
+hlv_hold hlv_train_lane landing_meta_o[15] 352
+hlv_hold hlv_train_lane landing_meta_o[16] 352
+hlv_hold hlv_train_lane landing_meta_o[17] 352
+hlv_hold hlv_train_lane landing_meta_o[18] 352
+hlv_hold hlv_train_lane landing_meta_o[19] 352
+hlv_hold hlv_train_lane landing_meta_o[20] 352
+hlv_hold hlv_train_lane landing_meta_o[21] 352
+hlv_hold hlv_train_lane landing_meta_o[22] 352
+hlv_hold hlv_train_lane landing_meta_o[23] 352
+hlv_hold hlv_train_lane landing_meta_o[24] 352
+hlv_hold hlv_train_lane landing_meta_o[25] 352
+hlv_hold hlv_train_lane landing_meta_o[26] 352
+hlv_hold hlv_train_lane landing_meta_o[27] 352
+hlv_hold hlv_train_lane landing_meta_o[28] 352
+hlv_hold hlv_train_lane landing_meta_o[29] 352
+hlv_hold hlv_train_lane landing_meta_o[30] 352
+hlv_hold hlv_train_lane landing_meta_o[31] 352
+hlv_hold hlv_train_lane landing_meta_o[32] 352
+hlv_hold hlv_train_lane landing_meta_o[33] 352
+hlv_hold hlv_train_lane landing_meta_o[34] 352
+hlv_hold hlv_train_lane landing_meta_o[35] 352
+hlv_hold hlv_train_lane landing_meta_o[36] 352
+hlv_hold hlv_train_lane landing_meta_o[37] 352
+hlv_hold hlv_train_lane landing_meta_o[38] 352
+hlv_hold hlv_train_lane landing_meta_o[39] 352
+hlv_hold hlv_train_lane landing_meta_o[40] 352
+hlv_hold hlv_train_lane landing_meta_o[41] 352
+hlv_hold hlv_train_lane landing_meta_o[42] 352
+hlv_hold hlv_train_lane landing_meta_o[43] 352
+hlv_hold hlv_train_lane landing_meta_o[44] 352
+hlv_hold hlv_train_lane landing_meta_o[45] 352
+hlv_hold hlv_train_lane landing_meta_o[46] 352
+hlv_hold hlv_train_lane landing_meta_o[47] 352
+hlv_hold hlv_train_lane landing_meta_o[48] 352
+hlv_hold hlv_train_lane landing_meta_o[49] 352
+hlv_hold hlv_train_lane landing_meta_o[50] 352
+hlv_hold hlv_train_lane landing_meta_o[51] 352
+hlv_hold hlv_train_lane landing_meta_o[52] 352
+hlv_hold hlv_train_lane landing_meta_o[53] 352
+hlv_hold hlv_train_lane landing_meta_o[54] 352
+hlv_hold hlv_train_lane landing_meta_o[55] 352
+hlv_hold hlv_train_lane landing_meta_o[56] 352
+hlv_hold hlv_train_lane landing_meta_o[57] 352
+hlv_hold hlv_train_lane landing_meta_o[58] 352
+hlv_hold hlv_train_lane landing_meta_o[59] 352
+hlv_hold hlv_train_lane landing_meta_o[60] 352
+hlv_hold hlv_train_lane landing_meta_o[61] 352
+hlv_hold hlv_train_lane landing_meta_o[62] 355
+hlv_hold hlv_train_lane landing_meta_o[63] 355
+hlv_hold hlv_train_lane landing_meta_o[64] 355
+hlv_hold hlv_train_lane landing_meta_o[65] 355
+hlv_hold hlv_train_lane landing_meta_o[66] 355
+hlv_hold hlv_train_lane landing_meta_o[67] 355
+hlv_hold hlv_train_lane landing_meta_o[68] 355
+hlv_hold hlv_train_lane landing_meta_o[69] 355
+hlv_hold hlv_train_lane landing_meta_o[70] 355
+hlv_hold hlv_train_lane landing_meta_o[71] 355
+hlv_hold hlv_train_lane landing_meta_o[72] 355
+hlv_hold hlv_train_lane landing_meta_o[73] 355
+hlv_hold hlv_train_lane landing_meta_o[74] 355
+hlv_hold hlv_train_lane landing_meta_o[75] 355
+hlv_hold hlv_train_lane landing_meta_o[76] 355
+hlv_hold hlv_train_lane landing_meta_o[77] 355
+hlv_hold hlv_train_lane landing_meta_o[78] 355
+hlv_hold hlv_train_lane landing_meta_o[79] 355
+hlv_hold hlv_train_lane landing_meta_o[80] 355
+hlv_hold hlv_train_lane landing_meta_o[81] 355
+hlv_hold hlv_train_lane landing_meta_o[82] 355
+hlv_hold hlv_train_lane landing_meta_o[83] 355
+hlv_hold hlv_train_lane landing_meta_o[84] 355
+hlv_hold hlv_train_lane landing_meta_o[85] 355
+hlv_hold hlv_train_lane landing_meta_o[86] 355
+hlv_hold hlv_train_lane landing_meta_o[87] 355
+hlv_hold hlv_train_lane landing_meta_o[88] 355
+hlv_hold hlv_train_lane landing_meta_o[89] 355
+hlv_hold hlv_train_lane landing_meta_o[90] 355
+hlv_hold hlv_train_lane landing_meta_o[91] 355
+hlv_hold hlv_train_lane landing_meta_o[92] 355
+hlv_hold hlv_train_lane landing_meta_o[93] 355
+hlv_hold hlv_train_lane landing_meta_o[94] 355
+hlv_hold hlv_train_lane landing_meta_o[95] 355
+hlv_hold hlv_train_lane landing_meta_o[96] 355
+hlv_hold hlv_train_lane landing_meta_o[97] 361
+hlv_hold hlv_train_lane landing_meta_o[98] 361
+hlv_hold hlv_train_lane landing_meta_o[99] 361
+hlv_hold hlv_train_lane landing_meta_o[100] 361
+hlv_hold hlv_train_lane landing_meta_o[101] 361
+hlv_hold hlv_train_lane landing_meta_o[102] 361
+hlv_hold hlv_train_lane landing_meta_o[103] 361
+hlv_hold hlv_train_lane landing_meta_o[104] 361
+hlv_hold hlv_train_lane landing_meta_o[105] 361
+hlv_hold hlv_train_lane landing_meta_o[106] 361
+hlv_hold hlv_train_lane landing_meta_o[107] 361
+hlv_hold hlv_train_lane landing_meta_o[108] 361
+hlv_hold hlv_train_lane landing_meta_o[109] 361
+hlv_hold hlv_train_lane landing_meta_o[110] 361
+hlv_hold hlv_train_lane landing_meta_o[111] 361
+hlv_hold hlv_train_lane landing_meta_o[112] 361
+hlv_hold hlv_train_lane landing_meta_o[113] 361
+hlv_hold hlv_train_lane landing_meta_o[114] 361
+hlv_hold hlv_train_lane landing_meta_o[115] 361
+hlv_hold hlv_train_lane landing_meta_o[116] 361
+hlv_hold hlv_train_lane landing_meta_o[117] 361
+hlv_hold hlv_train_lane landing_meta_o[118] 361
+hlv_hold hlv_train_lane landing_meta_o[119] 361
+hlv_hold hlv_train_lane landing_meta_o[120] 361
+hlv_hold hlv_train_lane landing_meta_o[121] 361
+hlv_hold hlv_train_lane landing_meta_o[122] 361
+hlv_hold hlv_train_lane landing_meta_o[123] 361
+hlv_hold hlv_train_lane landing_meta_o[124] 361
+hlv_hold hlv_train_lane landing_meta_o[125] 361
+hlv_hold hlv_train_lane landing_meta_o[126] 361
+hlv_hold hlv_train_lane landing_meta_o[127] 361
+hlv_hold hlv_train_lane landing_meta_o[128] 361
+hlv_hold hlv_train_lane landing_meta_o[129] 361
+hlv_hold hlv_train_lane landing_meta_o[130] 361
+hlv_hold hlv_train_lane landing_meta_o[131] 361
+hlv_hold hlv_train_lane landing_meta_o[132] 361
+hlv_hold hlv_train_lane landing_meta_o[133] 361
+hlv_hold hlv_train_lane landing_meta_o[134] 361
+hlv_hold hlv_train_lane landing_meta_o[135] 361
+hlv_hold hlv_train_lane landing_meta_o[136] 361
+hlv_hold hlv_train_lane landing_meta_o[137] 361
+hlv_hold hlv_train_lane landing_meta_o[138] 361
+hlv_hold hlv_train_lane landing_meta_o[139] 361
+hlv_hold hlv_train_lane landing_meta_o[140] 361
+hlv_hold hlv_train_lane landing_meta_o[141] 361
+hlv_hold hlv_train_lane landing_meta_o[142] 361
+hlv_hold hlv_train_lane landing_meta_o[143] 361
+hlv_hold hlv_train_lane landing_meta_o[144] 361
+hlv_hold hlv_train_lane landing_meta_o[145] 361
+hlv_hold hlv_train_lane landing_meta_o[146] 361
+hlv_hold hlv_train_lane landing_meta_o[147] 361
+hlv_hold hlv_train_lane landing_meta_o[148] 361
+hlv_hold hlv_train_lane landing_meta_o[149] 361
+hlv_hold hlv_train_lane landing_meta_o[150] 361
+hlv_hold hlv_train_lane landing_meta_o[151] 361
+hlv_hold hlv_train_lane landing_meta_o[152] 361
+hlv_hold hlv_train_lane landing_meta_o[153] 361
+hlv_hold hlv_train_lane landing_meta_o[154] 361
+hlv_hold hlv_train_lane landing_meta_o[155] 361
+hlv_hold hlv_train_lane landing_meta_o[156] 361
+hlv_hold hlv_train_lane landing_meta_o[157] 361
+hlv_hold hlv_train_lane landing_meta_o[158] 361
+hlv_hold hlv_train_lane landing_meta_o[159] 361
+hlv_hold hlv_train_lane landing_meta_o[160] 361
+hlv_hold hlv_train_lane landing_meta_o[161] 361
+hlv_hold hlv_train_lane landing_meta_o[162] 361
+hlv_hold hlv_train_lane landing_meta_o[163] 361
+hlv_hold hlv_train_lane landing_meta_o[164] 361
+hlv_hold hlv_train_lane landing_meta_o[165] 361
+hlv_hold hlv_train_lane landing_meta_o[166] 361
+hlv_hold hlv_train_lane landing_meta_o[167] 361
+hlv_hold hlv_train_lane landing_meta_o[168] 361
+hlv_hold hlv_train_lane landing_meta_o[169] 361
+hlv_hold hlv_train_lane landing_meta_o[170] 361
+hlv_hold hlv_train_lane landing_meta_o[171] 361
+hlv_hold hlv_train_lane landing_meta_o[172] 361
+hlv_hold hlv_train_lane landing_meta_o[173] 361
+hlv_hold hlv_train_lane landing_meta_o[174] 361
+hlv_hold hlv_train_lane landing_meta_o[175] 361
+hlv_hold hlv_train_lane landing_meta_o[176] 361
+hlv_hold hlv_train_lane landing_meta_o[177] 361
+hlv_hold hlv_train_lane landing_meta_o[178] 361
+hlv_hold hlv_train_lane landing_meta_o[179] 361
+hlv_hold hlv_train_lane landing_meta_o[180] 361
+hlv_hold hlv_train_lane landing_meta_o[181] 361
+hlv_hold hlv_train_lane landing_meta_o[182] 361
+hlv_hold hlv_train_lane landing_meta_o[183] 361
+hlv_hold hlv_train_lane landing_meta_o[184] 361
+hlv_hold hlv_train_lane landing_meta_o[185] 361
+hlv_hold hlv_train_lane landing_meta_o[186] 361
+hlv_hold hlv_train_lane landing_meta_o[187] 361
+hlv_hold hlv_train_lane landing_meta_o[188] 361
+hlv_hold hlv_train_lane landing_meta_o[189] 361
+hlv_hold hlv_train_lane landing_meta_o[190] 361
+hlv_hold hlv_train_lane landing_meta_o[191] 361
+hlv_hold hlv_train_lane landing_meta_o[192] 361
+hlv_hold hlv_train_lane landing_meta_o[193] 361
+hlv_hold hlv_train_lane landing_meta_o[194] 361
+hlv_hold hlv_train_lane landing_meta_o[195] 361
+hlv_hold hlv_train_lane landing_meta_o[196] 361
+hlv_hold hlv_train_lane landing_meta_o[197] 355
+hlv_hold hlv_train_lane landing_meta_o[198] 355
+hlv_hold hlv_train_lane landing_meta_o[199] 355
+hlv_hold hlv_train_lane landing_meta_o[200] 355
+hlv_hold hlv_train_lane landing_meta_o[201] 355
+hlv_hold hlv_train_lane landing_meta_o[202] 355
+hlv_hold hlv_train_lane landing_meta_o[203] 355
+hlv_hold hlv_train_lane landing_meta_o[204] 355
+hlv_hold hlv_train_lane landing_meta_o[205] 355
+hlv_hold hlv_train_lane landing_meta_o[206] 355
+hlv_hold hlv_train_lane landing_meta_o[207] 355
+hlv_hold hlv_train_lane landing_meta_o[208] 355
+hlv_hold hlv_train_lane landing_meta_o[209] 355
+hlv_hold hlv_train_lane landing_meta_o[210] 355
+hlv_hold hlv_train_lane landing_meta_o[211] 355
+hlv_hold hlv_train_lane landing_meta_o[212] 355
+hlv_hold hlv_train_lane landing_meta_o[213] 355
+hlv_hold hlv_train_lane landing_meta_o[214] 355
+hlv_hold hlv_train_lane landing_meta_o[215] 355
+hlv_hold hlv_train_lane landing_meta_o[216] 355
+hlv_hold hlv_train_lane landing_meta_o[217] 355
+hlv_hold hlv_train_lane landing_meta_o[218] 355
+hlv_hold hlv_train_lane landing_meta_o[219] 355
+hlv_hold hlv_train_lane landing_meta_o[220] 355
+hlv_hold hlv_train_lane landing_meta_o[221] 355
+hlv_hold hlv_train_lane landing_meta_o[222] 355
+hlv_hold hlv_train_lane landing_meta_o[223] 355
+hlv_hold hlv_train_lane landing_meta_o[224] 355
+hlv_hold hlv_train_lane landing_meta_o[225] 355
+hlv_hold hlv_train_lane landing_meta_o[226] 355
+hlv_hold hlv_train_lane landing_meta_o[227] 355
+hlv_hold hlv_train_lane landing_meta_o[228] 355
+hlv_hold hlv_train_lane landing_meta_o[229] 355
+hlv_hold hlv_train_lane landing_meta_o[230] 355
+hlv_hold hlv_train_lane landing_meta_o[231] 355
+hlv_hold hlv_train_lane landing_meta_o[232] 355
+hlv_hold hlv_train_lane landing_meta_o[233] 355
+hlv_hold hlv_train_lane landing_meta_o[234] 355
+hlv_hold hlv_train_lane landing_meta_o[235] 355
+hlv_hold hlv_train_lane landing_meta_o[236] 355
+hlv_hold hlv_train_lane landing_meta_o[237] 355
+hlv_hold hlv_train_lane landing_meta_o[238] 355
+hlv_hold hlv_train_lane landing_meta_o[239] 355
+hlv_hold hlv_train_lane landing_meta_o[240] 355
+hlv_hold hlv_train_lane landing_meta_o[241] 355
+hlv_hold hlv_train_lane landing_meta_o[242] 355
+hlv_hold hlv_train_lane landing_meta_o[243] 355
+hlv_hold hlv_train_lane landing_meta_o[244] 355
+hlv_hold hlv_train_lane landing_meta_o[245] 355
+hlv_hold hlv_train_lane landing_meta_o[246] 355
+hlv_hold hlv_train_lane landing_meta_o[247] 355
+hlv_hold hlv_train_lane landing_meta_o[248] 356
+hlv_hold hlv_train_lane landing_meta_o[249] 356
+hlv_hold hlv_train_lane landing_meta_o[250] 356
+hlv_hold hlv_train_lane landing_meta_o[251] 356
+hlv_hold hlv_train_lane landing_meta_o[252] 356
+hlv_hold hlv_train_lane landing_value_o 380
+hlv_hold hlv_train_lane ride_i 312
+hlv_hold hlv_train_lane table_row_o 380
+hlv_hold hlv_train_lane table_way_o 380
+hlv_hold hlv_train_queue drop_full_o[0] 247
+hlv_hold hlv_train_queue drop_full_o[1] 260
+hlv_hold hlv_train_queue issue_i 100
+hlv_hold hlv_train_queue push_i[0] 261
+hlv_hold hlv_train_queue push_i[1] 261
+hlv_hold hlv_train_queue push_i[2] 261
+hlv_hold hlv_train_queue push_i[3] 261
+hlv_hold hlv_train_queue push_i[4] 261
+hlv_hold hlv_train_queue push_i[5] 261
+hlv_hold hlv_train_queue push_i[6] 261
+hlv_hold hlv_train_queue push_i[7] 261
+hlv_hold hlv_train_queue push_i[8] 261
+hlv_hold hlv_train_queue push_i[9] 261
+hlv_hold hlv_train_queue push_i[10] 261
+hlv_hold hlv_train_queue push_i[11] 261
+hlv_hold hlv_train_queue push_i[12] 261
+hlv_hold hlv_train_queue push_i[13] 261
+hlv_hold hlv_train_queue push_i[14] 261
+hlv_hold hlv_train_queue push_i[15] 261
+hlv_hold hlv_train_queue push_i[16] 261
+hlv_hold hlv_train_queue push_i[17] 261
+hlv_hold hlv_train_queue push_i[18] 261
+hlv_hold hlv_train_queue push_i[19] 261
+hlv_hold hlv_train_queue push_i[20] 261
+hlv_hold hlv_train_queue push_i[21] 261
+hlv_hold hlv_train_queue push_i[22] 261
+hlv_hold hlv_train_queue push_i[23] 261
+hlv_hold hlv_train_queue push_i[24] 261
+hlv_hold hlv_train_queue push_i[25] 261
+hlv_hold hlv_train_queue push_i[26] 261
+hlv_hold hlv_train_queue push_i[27] 261
+hlv_hold hlv_train_queue push_i[28] 261
+hlv_hold hlv_train_queue push_i[29] 261
+hlv_hold hlv_train_queue push_i[30] 261
+hlv_hold hlv_train_queue push_i[31] 261
+hlv_hold hlv_train_queue push_i[32] 261
+hlv_hold hlv_train_queue push_i[33] 261
+hlv_hold hlv_train_queue push_i[34] 261
+hlv_hold hlv_train_queue push_i[35] 261
+hlv_hold hlv_train_queue push_i[36] 261
+hlv_hold hlv_train_queue push_i[37] 261
+hlv_hold hlv_train_queue push_i[38] 261
+hlv_hold hlv_train_queue push_i[39] 261
+hlv_hold hlv_train_queue push_i[40] 261
+hlv_hold hlv_train_queue push_i[41] 261
+hlv_hold hlv_train_queue push_i[42] 259
+hlv_hold hlv_train_queue push_i[43] 261
+hlv_hold hlv_train_queue push_i[44] 259
+hlv_hold hlv_train_queue push_i[45] 259
+hlv_hold hlv_train_queue push_i[46] 259
+hlv_hold hlv_train_queue push_i[47] 259
+hlv_hold hlv_train_queue push_i[48] 259
+hlv_hold hlv_train_queue push_i[49] 259
+hlv_hold hlv_train_queue push_i[50] 259
+hlv_hold hlv_train_queue push_i[51] 259
+hlv_hold hlv_train_queue push_i[52] 259
+hlv_hold hlv_train_queue push_i[53] 259
+hlv_hold hlv_train_queue push_i[54] 259
+hlv_hold hlv_train_queue push_i[55] 259
+hlv_hold hlv_train_queue push_i[56] 259
+hlv_hold hlv_train_queue push_i[57] 259
+hlv_hold hlv_train_queue push_i[58] 259
+hlv_hold hlv_train_queue push_i[59] 259
+hlv_hold hlv_train_queue push_i[60] 259
+hlv_hold hlv_train_queue push_i[61] 259
+hlv_hold hlv_train_queue push_i[62] 259
+hlv_hold hlv_train_queue push_i[63] 261
+hlv_hold hlv_train_queue push_i[64] 259
+hlv_hold hlv_train_queue push_i[65] 259
+hlv_hold hlv_train_queue push_i[66] 259
+hlv_hold hlv_train_queue push_i[67] 261
+hlv_hold hlv_train_queue push_i[68] 259
+hlv_hold hlv_train_queue push_i[69] 261
+hlv_hold hlv_train_queue push_i[70] 261
+hlv_hold hlv_train_queue push_i[71] 258
+hlv_hold hlv_train_queue push_i[72] 258
+hlv_hold hlv_train_queue push_i[73] 258
+hlv_hold hlv_train_queue push_i[74] 258
+hlv_hold hlv_train_queue push_i[75] 258
+hlv_hold hlv_train_queue push_i[76] 258
+hlv_hold hlv_train_queue push_i[77] 258
+hlv_hold hlv_train_queue push_i[78] 258
+hlv_hold hlv_train_queue push_i[79] 258
+hlv_hold hlv_train_queue push_i[80] 260
+hlv_hold hlv_train_queue push_i[81] 258
+hlv_hold hlv_train_queue push_i[82] 259
+hlv_hold hlv_train_queue push_i[83] 258
+hlv_hold hlv_train_queue push_i[84] 258
+hlv_hold hlv_train_queue push_i[85] 259
+hlv_hold hlv_train_queue push_i[86] 259
+hlv_hold hlv_train_queue push_i[87] 258
+hlv_hold hlv_train_queue push_i[88] 260
+hlv_hold hlv_train_queue push_i[89] 260
+hlv_hold hlv_train_queue push_i[90] 258
+hlv_hold hlv_train_queue push_i[91] 259
+hlv_hold hlv_train_queue push_i[92] 258
+hlv_hold hlv_train_queue push_i[93] 258
+hlv_hold hlv_train_queue push_i[94] 260
+hlv_hold hlv_train_queue push_i[95] 111
+hlv_hold hlv_train_queue push_i[96] 180
+hlv_hold hlv_train_queue push_i[97] 199
+hlv_hold hlv_train_queue push_i[98] 199
+hlv_hold hlv_train_queue push_i[99] 199
+hlv_hold hlv_train_queue push_i[100] 199
+hlv_hold hlv_train_queue push_i[101] 199
+hlv_hold hlv_train_queue push_i[102] 200
+hlv_hold hlv_train_queue push_i[103] 199
+hlv_hold hlv_train_queue push_i[104] 200
+hlv_hold hlv_train_queue push_i[105] 199
+hlv_hold hlv_train_queue push_i[106] 199
+hlv_hold hlv_train_queue push_i[107] 199
+hlv_hold hlv_train_queue push_i[108] 199
+hlv_hold hlv_train_queue push_i[109] 199
+hlv_hold hlv_train_queue push_i[110] 199
+hlv_hold hlv_train_queue push_i[111] 199
+hlv_hold hlv_train_queue push_i[112] 199
+hlv_hold hlv_train_queue push_i[113] 199
+hlv_hold hlv_train_queue push_i[114] 199
+hlv_hold hlv_train_queue push_i[115] 199
+hlv_hold hlv_train_queue push_i[116] 200
+hlv_hold hlv_train_queue push_i[117] 199
+hlv_hold hlv_train_queue push_i[118] 201
+hlv_hold hlv_train_queue push_i[119] 199
+hlv_hold hlv_train_queue push_i[120] 199
+hlv_hold hlv_train_queue push_i[121] 199
+hlv_hold hlv_train_queue push_i[122] 199
+hlv_hold hlv_train_queue push_i[123] 199
+hlv_hold hlv_train_queue push_i[124] 199
+hlv_hold hlv_train_queue push_i[125] 199
+hlv_hold hlv_train_queue push_i[126] 201
+hlv_hold hlv_train_queue push_i[127] 199
+hlv_hold hlv_train_queue push_i[128] 199
+hlv_hold hlv_train_queue push_i[129] 199
+hlv_hold hlv_train_queue push_i[130] 200
+hlv_hold hlv_train_queue push_i[131] 199
+hlv_hold hlv_train_queue push_i[132] 199
+hlv_hold hlv_train_queue push_i[133] 199
+hlv_hold hlv_train_queue push_i[134] 199
+hlv_hold hlv_train_queue push_i[135] 199
+hlv_hold hlv_train_queue push_i[136] 199
+hlv_hold hlv_train_queue push_i[137] 199
+hlv_hold hlv_train_queue push_i[138] 199
+hlv_hold hlv_train_queue push_i[139] 200
+hlv_hold hlv_train_queue push_i[140] 199
+hlv_hold hlv_train_queue push_i[141] 200
+hlv_hold hlv_train_queue push_i[142] 200
+hlv_hold hlv_train_queue push_i[143] 200
+hlv_hold hlv_train_queue push_i[144] 200
+hlv_hold hlv_train_queue push_i[145] 200
+hlv_hold hlv_train_queue push_i[146] 215
+hlv_hold hlv_train_queue push_i[147] 200
+hlv_hold hlv_train_queue push_i[148] 200
+hlv_hold hlv_train_queue push_i[149] 200
+hlv_hold hlv_train_queue push_i[150] 200
+hlv_hold hlv_train_queue push_i[151] 215
+hlv_hold hlv_train_queue push_i[152] 200
+hlv_hold hlv_train_queue push_i[153] 200
+hlv_hold hlv_train_queue push_i[154] 200
+hlv_hold hlv_train_queue push_i[155] 218
+hlv_hold hlv_train_queue push_i[156] 200
+hlv_hold hlv_train_queue push_i[157] 200
+hlv_hold hlv_train_queue push_i[158] 200
+hlv_hold hlv_train_queue push_i[159] 200
+hlv_hold hlv_train_queue push_i[160] 199
+hlv_hold hlv_train_queue push_i[161] 218
+hlv_hold hlv_train_queue push_i[162] 202
+hlv_hold hlv_train_queue push_i[163] 218
+hlv_hold hlv_train_queue push_i[164] 217
+hlv_hold hlv_train_queue push_i[165] 200
+hlv_hold hlv_train_queue push_i[166] 199
+hlv_hold hlv_train_queue push_i[167] 217
+hlv_hold hlv_train_queue push_i[168] 200
+hlv_hold hlv_train_queue push_i[169] 200
+hlv_hold hlv_train_queue push_i[170] 200
+hlv_hold hlv_train_queue push_i[171] 200
+hlv_hold hlv_train_queue push_i[172] 200
+hlv_hold hlv_train_queue push_i[173] 200
+hlv_hold hlv_train_queue push_i[174] 200
+hlv_hold hlv_train_queue push_i[175] 200
+hlv_hold hlv_train_queue push_i[176] 200
+hlv_hold hlv_train_queue push_i[177] 199
+hlv_hold hlv_train_queue push_i[178] 200
+hlv_hold hlv_train_queue push_i[179] 200
+hlv_hold hlv_train_queue push_i[180] 200
+hlv_hold hlv_train_queue push_i[181] 200
+hlv_hold hlv_train_queue push_i[182] 200
+hlv_hold hlv_train_queue push_i[183] 200
+hlv_hold hlv_train_queue push_i[184] 200
+hlv_hold hlv_train_queue push_i[185] 199
+hlv_hold hlv_train_queue push_i[186] 199
+hlv_hold hlv_train_queue push_i[187] 200
+hlv_hold hlv_train_queue push_i[188] 200
+hlv_hold hlv_train_queue push_i[189] 200
+hlv_hold hlv_train_queue push_i[190] 200
+hlv_hold hlv_train_queue push_i[191] 199
+hlv_hold hlv_train_queue push_i[192] 111
+hlv_hold hlv_train_queue push_i[193] 181
+hlv_hold hlv_train_walk issue_i 100
+hlv_hold hlv_validate flush_req_i 100
+hlv_hold hlv_validate view_i[0] 178
+hlv_hold hlv_validate view_i[1] 177
+hlv_hold hlv_validate view_i[2] 178
+hlv_hold hlv_validate view_i[3] 178
+hlv_hold hlv_validate view_i[4] 177
+hlv_hold hlv_validate view_i[5] 178
+hlv_hold hlv_validate view_i[6] 177
+hlv_hold hlv_validate view_i[7] 177
+hlv_hold hlv_validate view_i[8] 179
+hlv_hold hlv_validate view_i[9] 177
+hlv_hold hlv_validate view_i[10] 177
+hlv_hold hlv_validate view_i[11] 178
+hlv_hold hlv_validate view_i[12] 177
+hlv_hold hlv_validate view_i[13] 177
+hlv_hold hlv_validate view_i[14] 178
+hlv_hold hlv_validate view_i[15] 177
+hlv_hold hlv_validate view_i[16] 178
+hlv_hold hlv_validate view_i[17] 176
+hlv_hold hlv_validate view_i[18] 177
+hlv_hold hlv_validate view_i[19] 177
+hlv_hold hlv_validate view_i[20] 177
+hlv_hold hlv_validate view_i[21] 177
+hlv_hold hlv_validate view_i[22] 177
+hlv_hold hlv_validate view_i[23] 179
+hlv_hold hlv_validate view_i[24] 178
+hlv_hold hlv_validate view_i[25] 179
+hlv_hold hlv_validate view_i[26] 176
+hlv_hold hlv_validate view_i[27] 177
+hlv_hold hlv_validate view_i[28] 180
+hlv_hold hlv_validate view_i[29] 177
+hlv_hold hlv_validate view_i[30] 177
+hlv_hold hlv_validate view_i[31] 180
+hlv_hold hlv_validate view_i[32] 180
+hlv_hold hlv_validate view_i[33] 177
+hlv_hold hlv_validate view_i[34] 178
+hlv_hold hlv_validate view_i[35] 178
+hlv_hold hlv_validate view_i[36] 177
+hlv_hold hlv_validate view_i[37] 179
+hlv_hold hlv_validate view_i[38] 178
+hlv_hold hlv_validate view_i[39] 180
+hlv_hold hlv_validate view_i[40] 179
+hlv_hold hlv_validate view_i[41] 177
+hlv_hold hlv_validate view_i[42] 179
+hlv_hold hlv_validate view_i[43] 179
+hlv_hold hlv_validate view_i[44] 180
+hlv_hold hlv_validate view_i[45] 177
+hlv_hold hlv_validate view_i[46] 178
+hlv_hold hlv_validate view_i[47] 177
+hlv_hold hlv_validate view_i[48] 178
+hlv_hold hlv_validate view_i[49] 179
+hlv_hold hlv_validate view_i[50] 179
+hlv_hold hlv_validate view_i[51] 180
+hlv_hold hlv_validate view_i[52] 179
+hlv_hold hlv_validate view_i[53] 180
+hlv_hold hlv_validate view_i[54] 178
+hlv_hold hlv_validate view_i[55] 179
+hlv_hold hlv_validate view_i[56] 180
+hlv_hold hlv_validate view_i[57] 178
+hlv_hold hlv_validate view_i[58] 178
+hlv_hold hlv_validate view_i[59] 188
+hlv_hold hlv_validate view_i[60] 178
+hlv_hold hlv_validate view_i[61] 187
+hlv_hold hlv_validate view_i[62] 180
+hlv_hold hlv_validate view_i[63] 178
+hlv_hold hlv_validate view_i[64] 181
+hlv_hold hlv_validate view_i[65] 176
+hlv_hold hlv_validate view_i[66] 177
+hlv_hold hlv_validate view_i[67] 175
+hlv_hold hlv_validate view_i[68] 177
+hlv_hold hlv_validate view_i[69] 175
+hlv_hold hlv_validate view_i[70] 175
+hlv_hold hlv_validate view_i[71] 177
+hlv_hold hlv_validate view_i[72] 177
+hlv_hold hlv_validate view_i[73] 178
+hlv_hold hlv_validate view_i[74] 131
+hlv_hold hlv_validate view_i[75] 190
+hlv_hold hlv_validate view_i[76] 177
+hlv_hold hlv_validate view_i[77] 177
+hlv_hold hlv_validate view_i[78] 176
+hlv_hold hlv_validate view_i[79] 177
+hlv_hold hlv_validate view_i[80] 179
+hlv_hold hlv_validate view_i[81] 178
+hlv_hold hlv_validate view_i[82] 175
+hlv_hold hlv_validate view_i[83] 178
+hlv_hold hlv_validate view_i[84] 174
+hlv_hold hlv_validate view_i[85] 178
+hlv_hold hlv_validate view_i[86] 177
+hlv_hold hlv_validate view_i[87] 177
+hlv_hold hlv_validate view_i[88] 180
+hlv_hold hlv_validate view_i[89] 176
+hlv_hold hlv_validate view_i[90] 179
+hlv_hold hlv_validate view_i[91] 176
+hlv_hold hlv_validate view_i[92] 178
+hlv_hold hlv_validate view_i[93] 177
+hlv_hold hlv_validate view_i[94] 176
+hlv_hold hlv_validate view_i[95] 175
+hlv_hold hlv_validate view_i[96] 177
+hlv_hold hlv_validate view_i[97] 175
+hlv_hold hlv_validate view_i[98] 176
+hlv_hold hlv_validate view_i[99] 177
+hlv_hold hlv_validate view_i[100] 175
+hlv_hold hlv_validate view_i[101] 177
+hlv_hold hlv_validate view_i[102] 178
+hlv_hold hlv_validate view_i[103] 176
+hlv_hold hlv_validate view_i[104] 178
+hlv_hold hlv_validate view_i[105] 177
+hlv_hold hlv_validate view_i[106] 176
+hlv_hold hlv_validate view_i[107] 175
+hlv_hold hlv_validate view_i[108] 176
+hlv_hold hlv_validate view_i[109] 178
+hlv_hold hlv_validate view_i[110] 175
+hlv_hold hlv_validate view_i[111] 178
+hlv_hold hlv_validate view_i[112] 180
+hlv_hold hlv_validate view_i[113] 175
+hlv_hold hlv_validate view_i[114] 178
+hlv_hold hlv_validate view_i[115] 178
+hlv_hold hlv_validate view_i[116] 179
+hlv_hold hlv_validate view_i[117] 178
+hlv_hold hlv_validate view_i[118] 178
+hlv_hold hlv_validate view_i[119] 179
+hlv_hold hlv_validate view_i[120] 178
+hlv_hold hlv_validate view_i[121] 179
+hlv_hold hlv_validate view_i[122] 178
+hlv_hold hlv_validate view_i[123] 176
+hlv_hold hlv_validate view_i[124] 180
+hlv_hold hlv_validate view_i[125] 179
+hlv_hold hlv_validate view_i[126] 180
+hlv_hold hlv_validate view_i[127] 179
+hlv_hold hlv_validate view_i[128] 185
+hlv_hold hlv_validate view_i[129] 175
+hlv_hold hlv_validate view_i[130] 180
+hlv_hold hlv_validate view_i[131] 176
+hlv_hold hlv_validate view_i[132] 177
+hlv_hold hlv_validate view_i[133] 176
+hlv_hold hlv_validate view_i[134] 179
+hlv_hold hlv_validate view_i[135] 178
+hlv_hold hlv_validate view_i[136] 179
+hlv_hold hlv_validate view_i[137] 180
+hlv_hold hlv_validate view_i[138] 175
+hlv_hold hlv_validate view_i[139] 181
+hlv_hold hlv_validate view_i[140] 179
+hlv_hold hlv_validate view_i[141] 170
+hlv_hold hlv_validate view_i[142] 170
+hlv_hold hlv_validate view_i[143] 178
+hlv_hold hlv_validate view_i[144] 177
+hlv_hold hlv_validate view_i[145] 171
+hlv_hold hlv_validate view_i[146] 172
+hlv_hold hlv_validate view_i[147] 172
+hlv_hold hlv_validate view_i[148] 172
+hlv_hold hlv_validate view_i[149] 175
+hlv_hold hlv_validate view_i[150] 132
+hlv_hold hlv_validate view_i[151] 184
+hlv_hold hlv_validate view_i[152] 178
+hlv_hold hlv_validate view_i[153] 180
+hlv_hold hlv_validate view_i[154] 175
+hlv_hold hlv_validate view_i[155] 178
+hlv_hold hlv_validate view_i[156] 175
+hlv_hold hlv_validate view_i[157] 178
+hlv_hold hlv_validate view_i[158] 178
+hlv_hold hlv_validate view_i[159] 177
+hlv_hold hlv_validate view_i[160] 178
+hlv_hold hlv_validate view_i[161] 179
+hlv_hold hlv_validate view_i[162] 182
+hlv_hold hlv_validate view_i[163] 177
+hlv_hold hlv_validate view_i[164] 178
+hlv_hold hlv_validate view_i[165] 179
+hlv_hold hlv_validate view_i[166] 176
+hlv_hold hlv_validate view_i[167] 177
+hlv_hold hlv_validate view_i[168] 178
+hlv_hold hlv_validate view_i[169] 180
+hlv_hold hlv_validate view_i[170] 175
+hlv_hold hlv_validate view_i[171] 179
+hlv_hold hlv_validate view_i[172] 179
+hlv_hold hlv_validate view_i[173] 178
+hlv_hold hlv_validate view_i[174] 178
+hlv_hold hlv_validate view_i[175] 181
+hlv_hold hlv_validate view_i[176] 177
+hlv_hold hlv_validate view_i[177] 179
+hlv_hold hlv_validate view_i[178] 177
+hlv_hold hlv_validate view_i[179] 178
+hlv_hold hlv_validate view_i[180] 177
+hlv_hold hlv_validate view_i[181] 177
+hlv_hold hlv_validate view_i[182] 177
+hlv_hold hlv_validate view_i[183] 176
+hlv_hold hlv_validate view_i[184] 177
+hlv_hold hlv_validate view_i[185] 176
+hlv_hold hlv_validate view_i[186] 178
+hlv_hold hlv_validate view_i[187] 180
+hlv_hold hlv_validate view_i[188] 179
+hlv_hold hlv_validate view_i[189] 180
+hlv_hold hlv_validate view_i[190] 179
+hlv_hold hlv_validate view_i[191] 181
+hlv_hold hlv_validate view_i[192] 184
+hlv_hold hlv_validate view_i[193] 180
+hlv_hold hlv_validate view_i[194] 183
+hlv_hold hlv_validate view_i[195] 181
+hlv_hold hlv_validate view_i[196] 177
+hlv_hold hlv_validate view_i[197] 179
+hlv_hold hlv_validate view_i[198] 175
+hlv_hold hlv_validate view_i[199] 177
+hlv_hold hlv_validate view_i[200] 175
+hlv_hold hlv_validate view_i[201] 180
+hlv_hold hlv_validate view_i[202] 179
+hlv_hold hlv_validate view_i[203] 179
+hlv_hold hlv_validate view_i[204] 179
+hlv_hold hlv_validate view_i[205] 188
+hlv_hold hlv_validate view_i[206] 179
+hlv_hold hlv_validate view_i[207] 192
+hlv_hold hlv_validate view_i[208] 179
+hlv_hold hlv_validate view_i[209] 179
+hlv_hold hlv_validate view_i[210] 182
+hlv_hold hlv_validate view_i[211] 178
+hlv_hold hlv_validate view_i[212] 190
+hlv_hold hlv_validate view_i[213] 177
+hlv_hold hlv_validate view_i[214] 178
+hlv_hold hlv_validate view_i[215] 176
+hlv_hold hlv_validate view_i[216] 177
+hlv_hold hlv_validate view_i[217] 172
+hlv_hold hlv_validate view_i[218] 173
+hlv_hold hlv_validate view_i[219] 177
+hlv_hold hlv_validate view_i[220] 178
+hlv_hold hlv_validate view_i[221] 177
+hlv_hold hlv_validate view_i[222] 173
+hlv_hold hlv_validate view_i[223] 177
+hlv_hold hlv_validate view_i[224] 173
+hlv_hold hlv_validate view_i[225] 177
+hlv_hold hlv_validate view_i[226] 131
+hlv_hold hlv_validate view_i[227] 187
+hlv_hold hlv_validate view_idx_o[0] 113
+hlv_hold hlv_validate view_idx_o[1] 112
+hlv_hold hlv_validate view_idx_o[2] 111
+hlv_hold hlv_validate view_idx_o[3] 110
+hlv_hold hlv_validate view_idx_o[4] 110
+hlv_hold hlv_validate view_idx_o[5] 110
+hlv_hold hlv_validate view_idx_o[6] 113
+hlv_hold hlv_validate view_idx_o[7] 112
+hlv_hold hlv_validate view_idx_o[8] 111
+hlv_hold hlv_validate view_idx_o[9] 110
+hlv_hold hlv_validate view_idx_o[10] 110
+hlv_hold hlv_validate view_idx_o[11] 110
+hlv_hold hlv_validate view_idx_o[12] 113
+hlv_hold hlv_validate view_idx_o[13] 112
+hlv_hold hlv_validate view_idx_o[14] 111
+hlv_hold hlv_validate view_idx_o[15] 110
+hlv_hold hlv_validate view_idx_o[16] 110
+hlv_hold hlv_validate view_idx_o[17] 110
+hlv_hold hlv_validate wb_error_event_o[0] 110
+hlv_hold hlv_validate wb_error_event_o[1] 233
+hlv_hold hlv_validate wb_error_event_o[2] 110
+hlv_hold hlv_validate wb_error_event_o[3] 232
+hlv_hold hlv_validate wb_error_event_o[4] 110
+hlv_hold hlv_validate wb_error_event_o[5] 232
+hlv_hold hlv_validate wb_o[0] 115
+hlv_hold hlv_validate wb_o[1] 115
+hlv_hold hlv_validate wb_o[2] 115
+hlv_hold hlv_validate wb_o[3] 115
+hlv_hold hlv_validate wb_o[4] 115
+hlv_hold hlv_validate wb_o[5] 115
+hlv_hold hlv_validate wb_o[6] 115
+hlv_hold hlv_validate wb_o[7] 115
+hlv_hold hlv_validate wb_o[8] 115
+hlv_hold hlv_validate wb_o[9] 114
+hlv_hold hlv_validate wb_o[10] 114
+hlv_hold hlv_validate wb_o[11] 114
+hlv_hold hlv_validate wb_o[12] 115
+hlv_hold hlv_validate wb_o[13] 114
+hlv_hold hlv_validate wb_o[14] 115
+hlv_hold hlv_validate wb_o[15] 115
+hlv_hold hlv_validate wb_o[16] 114
+hlv_hold hlv_validate wb_o[17] 115
+hlv_hold hlv_validate wb_o[18] 115
+hlv_hold hlv_validate wb_o[19] 114
+hlv_hold hlv_validate wb_o[20] 115
+hlv_hold hlv_validate wb_o[21] 115
+hlv_hold hlv_validate wb_o[22] 114
+hlv_hold hlv_validate wb_o[23] 115
+hlv_hold hlv_validate wb_o[24] 115
+hlv_hold hlv_validate wb_o[25] 114
+hlv_hold hlv_validate wb_o[26] 115
+hlv_hold hlv_validate wb_o[27] 114
+hlv_hold hlv_validate wb_o[28] 115
+hlv_hold hlv_validate wb_o[29] 115
+hlv_hold hlv_validate wb_o[30] 115
+hlv_hold hlv_validate wb_o[31] 115
+hlv_hold hlv_validate wb_o[32] 115
+hlv_hold hlv_validate wb_o[33] 115
+hlv_hold hlv_validate wb_o[34] 115
+hlv_hold hlv_validate wb_o[35] 115
+hlv_hold hlv_validate wb_o[36] 115
+hlv_hold hlv_validate wb_o[37] 114
+hlv_hold hlv_validate wb_o[38] 114
+hlv_hold hlv_validate wb_o[39] 114
+hlv_hold hlv_validate wb_o[40] 115
+hlv_hold hlv_validate wb_o[41] 114
+hlv_hold hlv_validate wb_o[42] 115
+hlv_hold hlv_validate wb_o[43] 115
+hlv_hold hlv_validate wb_o[44] 114
+hlv_hold hlv_validate wb_o[45] 114
+hlv_hold hlv_validate wb_o[46] 115
+hlv_hold hlv_validate wb_o[47] 115
+hlv_hold hlv_validate wb_o[48] 115
+hlv_hold hlv_validate wb_o[49] 114
+hlv_hold hlv_validate wb_o[50] 115
+hlv_hold hlv_validate wb_o[51] 115
+hlv_hold hlv_validate wb_o[52] 114
+hlv_hold hlv_validate wb_o[53] 114
+hlv_hold hlv_validate wb_o[54] 115
+hlv_hold hlv_validate wb_o[55] 115
+hlv_hold hlv_validate wb_o[56] 114
+hlv_hold hlv_validate wb_o[57] 115
+hlv_hold hlv_validate wb_o[58] 115
+hlv_hold hlv_validate wb_o[59] 114
+hlv_hold hlv_validate wb_o[60] 115
+hlv_hold hlv_validate wb_o[61] 114
+hlv_hold hlv_validate wb_o[62] 115
+hlv_hold hlv_validate wb_o[63] 114
+hlv_hold hlv_validate wb_o[64] 257
+hlv_hold hlv_validate wb_o[65] 115
+hlv_hold hlv_validate wb_o[66] 115
+hlv_hold hlv_validate wb_o[67] 115
+hlv_hold hlv_validate wb_o[68] 114
+hlv_hold hlv_validate wb_o[69] 113
+hlv_hold hlv_validate wb_o[70] 114
+hlv_hold hlv_validate wb_o[71] 135
+hlv_hold hlv_validate wb_o[72] 114
+hlv_hold hlv_validate wb_o[73] 114
+hlv_hold hlv_validate wb_o[74] 115
+hlv_hold hlv_validate wb_o[75] 114
+hlv_hold hlv_validate wb_o[76] 114
+hlv_hold hlv_validate wb_o[77] 114
+hlv_hold hlv_validate wb_o[78] 115
+hlv_hold hlv_validate wb_o[79] 114
+hlv_hold hlv_validate wb_o[80] 114
+hlv_hold hlv_validate wb_o[81] 114
+hlv_hold hlv_validate wb_o[82] 114
+hlv_hold hlv_validate wb_o[83] 114
+hlv_hold hlv_validate wb_o[84] 114
+hlv_hold hlv_validate wb_o[85] 114
+hlv_hold hlv_validate wb_o[86] 114
+hlv_hold hlv_validate wb_o[87] 114
+hlv_hold hlv_validate wb_o[88] 114
+hlv_hold hlv_validate wb_o[89] 114
+hlv_hold hlv_validate wb_o[90] 114
+hlv_hold hlv_validate wb_o[91] 114
+hlv_hold hlv_validate wb_o[92] 114
+hlv_hold hlv_validate wb_o[93] 114
+hlv_hold hlv_validate wb_o[94] 114
+hlv_hold hlv_validate wb_o[95] 114
+hlv_hold hlv_validate wb_o[96] 114
+hlv_hold hlv_validate wb_o[97] 114
+hlv_hold hlv_validate wb_o[98] 114
+hlv_hold hlv_validate wb_o[99] 114
+hlv_hold hlv_validate wb_o[100] 114
+hlv_hold hlv_validate wb_o[101] 114
+hlv_hold hlv_validate wb_o[102] 115
+hlv_hold hlv_validate wb_o[103] 114
+hlv_hold hlv_validate wb_o[104] 114
+hlv_hold hlv_validate wb_o[105] 115
+hlv_hold hlv_validate wb_o[106] 114
+hlv_hold hlv_validate wb_o[107] 114
+hlv_hold hlv_validate wb_o[108] 115
+hlv_hold hlv_validate wb_o[109] 114
+hlv_hold hlv_validate wb_o[110] 114
+hlv_hold hlv_validate wb_o[111] 114
+hlv_hold hlv_validate wb_o[112] 114
+hlv_hold hlv_validate wb_o[113] 114
+hlv_hold hlv_validate wb_o[114] 114
+hlv_hold hlv_validate wb_o[115] 114
+hlv_hold hlv_validate wb_o[116] 114
+hlv_hold hlv_validate wb_o[117] 114
+hlv_hold hlv_validate wb_o[118] 115
+hlv_hold hlv_validate wb_o[119] 114
+hlv_hold hlv_validate wb_o[120] 114
+hlv_hold hlv_validate wb_o[121] 114
+hlv_hold hlv_validate wb_o[122] 114
+hlv_hold hlv_validate wb_o[123] 114
+hlv_hold hlv_validate wb_o[124] 114
+hlv_hold hlv_validate wb_o[125] 114
+hlv_hold hlv_validate wb_o[126] 114
+hlv_hold hlv_validate wb_o[127] 114
+hlv_hold hlv_validate wb_o[128] 114
+hlv_hold hlv_validate wb_o[129] 114
+hlv_hold hlv_validate wb_o[130] 115
+hlv_hold hlv_validate wb_o[131] 114
+hlv_hold hlv_validate wb_o[132] 114
+hlv_hold hlv_validate wb_o[133] 114
+hlv_hold hlv_validate wb_o[134] 114
+hlv_hold hlv_validate wb_o[135] 114
+hlv_hold hlv_validate wb_o[136] 246
+hlv_hold hlv_validate wb_o[137] 115
+hlv_hold hlv_validate wb_o[138] 115
+hlv_hold hlv_validate wb_o[139] 115
+hlv_hold hlv_validate wb_o[140] 112
+hlv_hold hlv_validate wb_o[141] 112
+hlv_hold hlv_validate wb_o[142] 112
+hlv_hold hlv_validate wb_o[143] 136
+hlv_hold hlv_validate wb_o[144] 114
+hlv_hold hlv_validate wb_o[145] 115
+hlv_hold hlv_validate wb_o[146] 114
+hlv_hold hlv_validate wb_o[147] 114
+hlv_hold hlv_validate wb_o[148] 114
+hlv_hold hlv_validate wb_o[149] 114
+hlv_hold hlv_validate wb_o[150] 115
+hlv_hold hlv_validate wb_o[151] 114
+hlv_hold hlv_validate wb_o[152] 114
+hlv_hold hlv_validate wb_o[153] 114
+hlv_hold hlv_validate wb_o[154] 114
+hlv_hold hlv_validate wb_o[155] 114
+hlv_hold hlv_validate wb_o[156] 114
+hlv_hold hlv_validate wb_o[157] 114
+hlv_hold hlv_validate wb_o[158] 114
+hlv_hold hlv_validate wb_o[159] 114
+hlv_hold hlv_validate wb_o[160] 114
+hlv_hold hlv_validate wb_o[161] 115
+hlv_hold hlv_validate wb_o[162] 114
+hlv_hold hlv_validate wb_o[163] 114
+hlv_hold hlv_validate wb_o[164] 115
+hlv_hold hlv_validate wb_o[165] 114
+hlv_hold hlv_validate wb_o[166] 114
+hlv_hold hlv_validate wb_o[167] 114
+hlv_hold hlv_validate wb_o[168] 114
+hlv_hold hlv_validate wb_o[169] 114
+hlv_hold hlv_validate wb_o[170] 115
+hlv_hold hlv_validate wb_o[171] 114
+hlv_hold hlv_validate wb_o[172] 115
+hlv_hold hlv_validate wb_o[173] 114
+hlv_hold hlv_validate wb_o[174] 114
+hlv_hold hlv_validate wb_o[175] 115
+hlv_hold hlv_validate wb_o[176] 114
+hlv_hold hlv_validate wb_o[177] 114
+hlv_hold hlv_validate wb_o[178] 114
+hlv_hold hlv_validate wb_o[179] 114
+hlv_hold hlv_validate wb_o[180] 114
+hlv_hold hlv_validate wb_o[181] 114
+hlv_hold hlv_validate wb_o[182] 114
+hlv_hold hlv_validate wb_o[183] 114
+hlv_hold hlv_validate wb_o[184] 115
+hlv_hold hlv_validate wb_o[185] 114
+hlv_hold hlv_validate wb_o[186] 114
+hlv_hold hlv_validate wb_o[187] 114
+hlv_hold hlv_validate wb_o[188] 114
+hlv_hold hlv_validate wb_o[189] 114
+hlv_hold hlv_validate wb_o[190] 114
+hlv_hold hlv_validate wb_o[191] 115
+hlv_hold hlv_validate wb_o[192] 114
+hlv_hold hlv_validate wb_o[193] 114
+hlv_hold hlv_validate wb_o[194] 115
+hlv_hold hlv_validate wb_o[195] 115
+hlv_hold hlv_validate wb_o[196] 114
+hlv_hold hlv_validate wb_o[197] 114
+hlv_hold hlv_validate wb_o[198] 114
+hlv_hold hlv_validate wb_o[199] 114
+hlv_hold hlv_validate wb_o[200] 114
+hlv_hold hlv_validate wb_o[201] 114
+hlv_hold hlv_validate wb_o[202] 114
+hlv_hold hlv_validate wb_o[203] 114
+hlv_hold hlv_validate wb_o[204] 114
+hlv_hold hlv_validate wb_o[205] 114
+hlv_hold hlv_validate wb_o[206] 114
+hlv_hold hlv_validate wb_o[207] 114
+hlv_hold hlv_validate wb_o[208] 246
+hlv_hold hlv_validate wb_o[209] 115
+hlv_hold hlv_validate wb_o[210] 115
+hlv_hold hlv_validate wb_o[211] 114
+hlv_hold hlv_validate wb_o[212] 113
+hlv_hold hlv_validate wb_o[213] 113
+hlv_hold hlv_validate wb_o[214] 113
+hlv_hold hlv_validate wb_o[215] 138
+hlv_hold hlv_validate wb_req_i 100
+hlv_hold hlv_vpq alloc_i[0] 142
+hlv_hold hlv_vpq alloc_i[1] 141
+hlv_hold hlv_vpq alloc_i[2] 142
+hlv_hold hlv_vpq alloc_i[3] 142
+hlv_hold hlv_vpq alloc_i[4] 142
+hlv_hold hlv_vpq alloc_i[5] 142
+hlv_hold hlv_vpq alloc_i[6] 142
+hlv_hold hlv_vpq alloc_i[7] 142
+hlv_hold hlv_vpq alloc_i[8] 142
+hlv_hold hlv_vpq alloc_i[9] 125
+hlv_hold hlv_vpq alloc_i[10] 114
+hlv_hold hlv_vpq alloc_i[11] 114
+hlv_hold hlv_vpq alloc_i[12] 114
+hlv_hold hlv_vpq alloc_i[13] 114
+hlv_hold hlv_vpq alloc_i[18] 114
+hlv_hold hlv_vpq alloc_i[19] 114
+hlv_hold hlv_vpq alloc_i[20] 114
+hlv_hold hlv_vpq alloc_i[21] 114
+hlv_hold hlv_vpq alloc_i[22] 114
+hlv_hold hlv_vpq alloc_i[23] 114
+hlv_hold hlv_vpq alloc_i[24] 110
+hlv_hold hlv_vpq alloc_i[25] 110
+hlv_hold hlv_vpq alloc_i[26] 111
+hlv_hold hlv_vpq alloc_i[27] 112
+hlv_hold hlv_vpq alloc_i[28] 110
+hlv_hold hlv_vpq alloc_i[29] 115
+hlv_hold hlv_vpq alloc_i[30] 112
+hlv_hold hlv_vpq alloc_i[31] 111
+hlv_hold hlv_vpq alloc_i[32] 110
+hlv_hold hlv_vpq alloc_i[33] 111
+hlv_hold hlv_vpq alloc_i[34] 151
+hlv_hold hlv_vpq alloc_i[35] 141
+hlv_hold hlv_vpq alloc_i[36] 141
+hlv_hold hlv_vpq alloc_i[37] 141
+hlv_hold hlv_vpq alloc_i[38] 141
+hlv_hold hlv_vpq alloc_i[39] 141
+hlv_hold hlv_vpq alloc_i[40] 141
+hlv_hold hlv_vpq alloc_i[41] 141
+hlv_hold hlv_vpq alloc_i[42] 141
+hlv_hold hlv_vpq alloc_i[43] 141
+hlv_hold hlv_vpq alloc_i[44] 125
+hlv_hold hlv_vpq alloc_i[45] 114
+hlv_hold hlv_vpq alloc_i[46] 114
+hlv_hold hlv_vpq alloc_i[47] 114
+hlv_hold hlv_vpq alloc_i[48] 114
+hlv_hold hlv_vpq alloc_i[53] 114
+hlv_hold hlv_vpq alloc_i[54] 114
+hlv_hold hlv_vpq alloc_i[55] 114
+hlv_hold hlv_vpq alloc_i[56] 114
+hlv_hold hlv_vpq alloc_i[57] 114
+hlv_hold hlv_vpq alloc_i[58] 114
+hlv_hold hlv_vpq alloc_i[59] 110
+hlv_hold hlv_vpq alloc_i[60] 111
+hlv_hold hlv_vpq alloc_i[61] 110
+hlv_hold hlv_vpq alloc_i[62] 111
+hlv_hold hlv_vpq alloc_i[63] 115
+hlv_hold hlv_vpq alloc_i[64] 115
+hlv_hold hlv_vpq alloc_i[65] 112
+hlv_hold hlv_vpq alloc_i[66] 112
+hlv_hold hlv_vpq alloc_i[67] 110
+hlv_hold hlv_vpq alloc_i[68] 111
+hlv_hold hlv_vpq alloc_i[69] 138
+hlv_hold hlv_vpq alloc_i[70] 141
+hlv_hold hlv_vpq alloc_i[71] 140
+hlv_hold hlv_vpq alloc_i[72] 140
+hlv_hold hlv_vpq alloc_i[73] 140
+hlv_hold hlv_vpq alloc_i[74] 141
+hlv_hold hlv_vpq alloc_i[75] 140
+hlv_hold hlv_vpq alloc_i[76] 140
+hlv_hold hlv_vpq alloc_i[77] 141
+hlv_hold hlv_vpq alloc_i[78] 140
+hlv_hold hlv_vpq alloc_i[79] 124
+hlv_hold hlv_vpq alloc_i[80] 114
+hlv_hold hlv_vpq alloc_i[81] 114
+hlv_hold hlv_vpq alloc_i[82] 114
+hlv_hold hlv_vpq alloc_i[83] 114
+hlv_hold hlv_vpq alloc_i[88] 114
+hlv_hold hlv_vpq alloc_i[89] 114
+hlv_hold hlv_vpq alloc_i[90] 114
+hlv_hold hlv_vpq alloc_i[91] 114
+hlv_hold hlv_vpq alloc_i[92] 114
+hlv_hold hlv_vpq alloc_i[93] 114
+hlv_hold hlv_vpq alloc_i[94] 110
+hlv_hold hlv_vpq alloc_i[95] 110
+hlv_hold hlv_vpq alloc_i[96] 110
+hlv_hold hlv_vpq alloc_i[97] 110
+hlv_hold hlv_vpq alloc_i[98] 110
+hlv_hold hlv_vpq alloc_i[99] 110
+hlv_hold hlv_vpq alloc_i[100] 111
+hlv_hold hlv_vpq alloc_i[101] 110
+hlv_hold hlv_vpq alloc_i[102] 110
+hlv_hold hlv_vpq alloc_i[103] 112
+hlv_hold hlv_vpq alloc_i[104] 143
+hlv_hold hlv_vpq commit_event_o[0] 148
+hlv_hold hlv_vpq commit_event_o[1] 261
+hlv_hold hlv_vpq commit_event_o[2] 261
+hlv_hold hlv_vpq commit_event_o[3] 164
+hlv_hold hlv_vpq commit_event_o[4] 114
+hlv_hold hlv_vpq commit_event_o[5] 132
+hlv_hold hlv_vpq commit_event_o[6] 149
+hlv_hold hlv_vpq commit_event_o[7] 268
+hlv_hold hlv_vpq commit_event_o[8] 268
+hlv_hold hlv_vpq commit_event_o[9] 168
+hlv_hold hlv_vpq commit_event_o[10] 114
+hlv_hold hlv_vpq commit_event_o[11] 148
+hlv_hold hlv_vpq commit_req_i 100
+hlv_hold hlv_vpq flush_req_i 100
+hlv_hold hlv_vpq grant_o[0] 259
+hlv_hold hlv_vpq grant_o[1] 261
+hlv_hold hlv_vpq grant_o[2] 256
+hlv_hold hlv_vpq idx_o[0] 277
+hlv_hold hlv_vpq idx_o[1] 276
+hlv_hold hlv_vpq idx_o[2] 272
+hlv_hold hlv_vpq idx_o[6] 277
+hlv_hold hlv_vpq idx_o[7] 273
+hlv_hold hlv_vpq idx_o[8] 272
+hlv_hold hlv_vpq idx_o[12] 277
+hlv_hold hlv_vpq idx_o[13] 274
+hlv_hold hlv_vpq idx_o[14] 275
+hlv_hold hlv_vpq result_i[78] 183
+hlv_hold hlv_vpq result_i[157] 200
+hlv_hold hlv_vpq result_i[236] 190
+hlv_hold hlv_vpq train_push_o[0] 261
+hlv_hold hlv_vpq train_push_o[1] 261
+hlv_hold hlv_vpq train_push_o[2] 261
+hlv_hold hlv_vpq train_push_o[3] 261
+hlv_hold hlv_vpq train_push_o[4] 261
+hlv_hold hlv_vpq train_push_o[5] 261
+hlv_hold hlv_vpq train_push_o[6] 261
+hlv_hold hlv_vpq train_push_o[7] 261
+hlv_hold hlv_vpq train_push_o[8] 261
+hlv_hold hlv_vpq train_push_o[9] 261
+hlv_hold hlv_vpq train_push_o[10] 261
+hlv_hold hlv_vpq train_push_o[11] 261
+hlv_hold hlv_vpq train_push_o[12] 261
+hlv_hold hlv_vpq train_push_o[13] 261
+hlv_hold hlv_vpq train_push_o[14] 261
+hlv_hold hlv_vpq train_push_o[15] 261
+hlv_hold hlv_vpq train_push_o[16] 261
+hlv_hold hlv_vpq train_push_o[17] 261
+hlv_hold hlv_vpq train_push_o[18] 261
+hlv_hold hlv_vpq train_push_o[19] 261
+hlv_hold hlv_vpq train_push_o[20] 261
+hlv_hold hlv_vpq train_push_o[21] 261
+hlv_hold hlv_vpq train_push_o[22] 261
+hlv_hold hlv_vpq train_push_o[23] 261
+hlv_hold hlv_vpq train_push_o[24] 261
+hlv_hold hlv_vpq train_push_o[25] 261
+hlv_hold hlv_vpq train_push_o[26] 261
+hlv_hold hlv_vpq train_push_o[27] 261
+hlv_hold hlv_vpq train_push_o[28] 261
+hlv_hold hlv_vpq train_push_o[29] 261
+hlv_hold hlv_vpq train_push_o[30] 261
+hlv_hold hlv_vpq train_push_o[31] 261
+hlv_hold hlv_vpq train_push_o[32] 261
+hlv_hold hlv_vpq train_push_o[33] 261
+hlv_hold hlv_vpq train_push_o[34] 261
+hlv_hold hlv_vpq train_push_o[35] 261
+hlv_hold hlv_vpq train_push_o[36] 261
+hlv_hold hlv_vpq train_push_o[37] 261
+hlv_hold hlv_vpq train_push_o[38] 261
+hlv_hold hlv_vpq train_push_o[39] 261
+hlv_hold hlv_vpq train_push_o[40] 261
+hlv_hold hlv_vpq train_push_o[41] 261
+hlv_hold hlv_vpq train_push_o[42] 259
+hlv_hold hlv_vpq train_push_o[43] 261
+hlv_hold hlv_vpq train_push_o[44] 259
+hlv_hold hlv_vpq train_push_o[45] 259
+hlv_hold hlv_vpq train_push_o[46] 259
+hlv_hold hlv_vpq train_push_o[47] 259
+hlv_hold hlv_vpq train_push_o[48] 259
+hlv_hold hlv_vpq train_push_o[49] 259
+hlv_hold hlv_vpq train_push_o[50] 259
+hlv_hold hlv_vpq train_push_o[51] 259
+hlv_hold hlv_vpq train_push_o[52] 259
+hlv_hold hlv_vpq train_push_o[53] 259
+hlv_hold hlv_vpq train_push_o[54] 259
+hlv_hold hlv_vpq train_push_o[55] 259
+hlv_hold hlv_vpq train_push_o[56] 259
+hlv_hold hlv_vpq train_push_o[57] 259
+hlv_hold hlv_vpq train_push_o[58] 259
+hlv_hold hlv_vpq train_push_o[59] 259
+hlv_hold hlv_vpq train_push_o[60] 259
+hlv_hold hlv_vpq train_push_o[61] 259
+hlv_hold hlv_vpq train_push_o[62] 259
+hlv_hold hlv_vpq train_push_o[63] 261
+hlv_hold hlv_vpq train_push_o[64] 259
+hlv_hold hlv_vpq train_push_o[65] 259
+hlv_hold hlv_vpq train_push_o[66] 259
+hlv_hold hlv_vpq train_push_o[67] 261
+hlv_hold hlv_vpq train_push_o[68] 259
+hlv_hold hlv_vpq train_push_o[69] 261
+hlv_hold hlv_vpq train_push_o[70] 261
+hlv_hold hlv_vpq train_push_o[71] 258
+hlv_hold hlv_vpq train_push_o[72] 258
+hlv_hold hlv_vpq train_push_o[73] 258
+hlv_hold hlv_vpq train_push_o[74] 258
+hlv_hold hlv_vpq train_push_o[75] 258
+hlv_hold hlv_vpq train_push_o[76] 258
+hlv_hold hlv_vpq train_push_o[77] 258
+hlv_hold hlv_vpq train_push_o[78] 258
+hlv_hold hlv_vpq train_push_o[79] 258
+hlv_hold hlv_vpq train_push_o[80] 260
+hlv_hold hlv_vpq train_push_o[81] 258
+hlv_hold hlv_vpq train_push_o[82] 259
+hlv_hold hlv_vpq train_push_o[83] 258
+hlv_hold hlv_vpq train_push_o[84] 258
+hlv_hold hlv_vpq train_push_o[85] 259
+hlv_hold hlv_vpq train_push_o[86] 259
+hlv_hold hlv_vpq train_push_o[87] 258
+hlv_hold hlv_vpq train_push_o[88] 260
+hlv_hold hlv_vpq train_push_o[89] 260
+hlv_hold hlv_vpq train_push_o[90] 258
+hlv_hold hlv_vpq train_push_o[91] 259
+hlv_hold hlv_vpq train_push_o[92] 258
+hlv_hold hlv_vpq train_push_o[93] 258
+hlv_hold hlv_vpq train_push_o[94] 260
+hlv_hold hlv_vpq train_push_o[95] 111
+hlv_hold hlv_vpq train_push_o[96] 180
+hlv_hold hlv_vpq train_push_o[97] 199
+hlv_hold hlv_vpq train_push_o[98] 199
+hlv_hold hlv_vpq train_push_o[99] 199
+hlv_hold hlv_vpq train_push_o[100] 199
+hlv_hold hlv_vpq train_push_o[101] 199
+hlv_hold hlv_vpq train_push_o[102] 200
+hlv_hold hlv_vpq train_push_o[103] 199
+hlv_hold hlv_vpq train_push_o[104] 200
+hlv_hold hlv_vpq train_push_o[105] 199
+hlv_hold hlv_vpq train_push_o[106] 199
+hlv_hold hlv_vpq train_push_o[107] 199
+hlv_hold hlv_vpq train_push_o[108] 199
+hlv_hold hlv_vpq train_push_o[109] 199
+hlv_hold hlv_vpq train_push_o[110] 199
+hlv_hold hlv_vpq train_push_o[111] 199
+hlv_hold hlv_vpq train_push_o[112] 199
+hlv_hold hlv_vpq train_push_o[113] 199
+hlv_hold hlv_vpq train_push_o[114] 199
+hlv_hold hlv_vpq train_push_o[115] 199
+hlv_hold hlv_vpq train_push_o[116] 200
+hlv_hold hlv_vpq train_push_o[117] 199
+hlv_hold hlv_vpq train_push_o[118] 201
+hlv_hold hlv_vpq train_push_o[119] 199
+hlv_hold hlv_vpq train_push_o[120] 199
+hlv_hold hlv_vpq train_push_o[121] 199
+hlv_hold hlv_vpq train_push_o[122] 199
+hlv_hold hlv_vpq train_push_o[123] 199
+hlv_hold hlv_vpq train_push_o[124] 199
+hlv_hold hlv_vpq train_push_o[125] 199
+hlv_hold hlv_vpq train_push_o[126] 201
+hlv_hold hlv_vpq train_push_o[127] 199
+hlv_hold hlv_vpq train_push_o[128] 199
+hlv_hold hlv_vpq train_push_o[129] 199
+hlv_hold hlv_vpq train_push_o[130] 200
+hlv_hold hlv_vpq train_push_o[131] 199
+hlv_hold hlv_vpq train_push_o[132] 199
+hlv_hold hlv_vpq train_push_o[133] 199
+hlv_hold hlv_vpq train_push_o[134] 199
+hlv_hold hlv_vpq train_push_o[135] 199
+hlv_hold hlv_vpq train_push_o[136] 199
+hlv_hold hlv_vpq train_push_o[137] 199
+hlv_hold hlv_vpq train_push_o[138] 199
+hlv_hold hlv_vpq train_push_o[139] 200
+hlv_hold hlv_vpq train_push_o[140] 199
+hlv_hold hlv_vpq train_push_o[141] 200
+hlv_hold hlv_vpq train_push_o[142] 200
+hlv_hold hlv_vpq train_push_o[143] 200
+hlv_hold hlv_vpq train_push_o[144] 200
+hlv_hold hlv_vpq train_push_o[145] 200
+hlv_hold hlv_vpq train_push_o[146] 215
+hlv_hold hlv_vpq train_push_o[147] 200
+hlv_hold hlv_vpq train_push_o[148] 200
+hlv_hold hlv_vpq train_push_o[149] 200
+hlv_hold hlv_vpq train_push_o[150] 200
+hlv_hold hlv_vpq train_push_o[151] 215
+hlv_hold hlv_vpq train_push_o[152] 200
+hlv_hold hlv_vpq train_push_o[153] 200
+hlv_hold hlv_vpq train_push_o[154] 200
+hlv_hold hlv_vpq train_push_o[155] 218
+hlv_hold hlv_vpq train_push_o[156] 200
+hlv_hold hlv_vpq train_push_o[157] 200
+hlv_hold hlv_vpq train_push_o[158] 200
+hlv_hold hlv_vpq train_push_o[159] 200
+hlv_hold hlv_vpq train_push_o[160] 199
+hlv_hold hlv_vpq train_push_o[161] 218
+hlv_hold hlv_vpq train_push_o[162] 202
+hlv_hold hlv_vpq train_push_o[163] 218
+hlv_hold hlv_vpq train_push_o[164] 217
+hlv_hold hlv_vpq train_push_o[165] 200
+hlv_hold hlv_vpq train_push_o[166] 199
+hlv_hold hlv_vpq train_push_o[167] 217
+hlv_hold hlv_vpq train_push_o[168] 200
+hlv_hold hlv_vpq train_push_o[169] 200
+hlv_hold hlv_vpq train_push_o[170] 200
+hlv_hold hlv_vpq train_push_o[171] 200
+hlv_hold hlv_vpq train_push_o[172] 200
+hlv_hold hlv_vpq train_push_o[173] 200
+hlv_hold hlv_vpq train_push_o[174] 200
+hlv_hold hlv_vpq train_push_o[175] 200
+hlv_hold hlv_vpq train_push_o[176] 200
+hlv_hold hlv_vpq train_push_o[177] 199
+hlv_hold hlv_vpq train_push_o[178] 200
+hlv_hold hlv_vpq train_push_o[179] 200
+hlv_hold hlv_vpq train_push_o[180] 200
+hlv_hold hlv_vpq train_push_o[181] 200
+hlv_hold hlv_vpq train_push_o[182] 200
+hlv_hold hlv_vpq train_push_o[183] 200
+hlv_hold hlv_vpq train_push_o[184] 200
+hlv_hold hlv_vpq train_push_o[185] 199
+hlv_hold hlv_vpq train_push_o[186] 199
+hlv_hold hlv_vpq train_push_o[187] 200
+hlv_hold hlv_vpq train_push_o[188] 200
+hlv_hold hlv_vpq train_push_o[189] 200
+hlv_hold hlv_vpq train_push_o[190] 200
+hlv_hold hlv_vpq train_push_o[191] 199
+hlv_hold hlv_vpq train_push_o[192] 111
+hlv_hold hlv_vpq train_push_o[193] 181
+hlv_hold hlv_vpq view_idx_i[0] 113
+hlv_hold hlv_vpq view_idx_i[1] 112
+hlv_hold hlv_vpq view_idx_i[2] 111
+hlv_hold hlv_vpq view_idx_i[3] 110
+hlv_hold hlv_vpq view_idx_i[4] 110
+hlv_hold hlv_vpq view_idx_i[5] 110
+hlv_hold hlv_vpq view_idx_i[6] 113
+hlv_hold hlv_vpq view_idx_i[7] 112
+hlv_hold hlv_vpq view_idx_i[8] 111
+hlv_hold hlv_vpq view_idx_i[9] 110
+hlv_hold hlv_vpq view_idx_i[10] 110
+hlv_hold hlv_vpq view_idx_i[11] 110
+hlv_hold hlv_vpq view_idx_i[12] 113
+hlv_hold hlv_vpq view_idx_i[13] 112
+hlv_hold hlv_vpq view_idx_i[14] 111
+hlv_hold hlv_vpq view_idx_i[15] 110
+hlv_hold hlv_vpq view_idx_i[16] 110
+hlv_hold hlv_vpq view_idx_i[17] 110
+hlv_hold hlv_vpq view_o[0] 178
+hlv_hold hlv_vpq view_o[1] 177
+hlv_hold hlv_vpq view_o[2] 178
+hlv_hold hlv_vpq view_o[3] 178
+hlv_hold hlv_vpq view_o[4] 177
+hlv_hold hlv_vpq view_o[5] 178
+hlv_hold hlv_vpq view_o[6] 177
+hlv_hold hlv_vpq view_o[7] 177
+hlv_hold hlv_vpq view_o[8] 179
+hlv_hold hlv_vpq view_o[9] 177
+hlv_hold hlv_vpq view_o[10] 177
+hlv_hold hlv_vpq view_o[11] 178
+hlv_hold hlv_vpq view_o[12] 177
+hlv_hold hlv_vpq view_o[13] 177
+hlv_hold hlv_vpq view_o[14] 178
+hlv_hold hlv_vpq view_o[15] 177
+hlv_hold hlv_vpq view_o[16] 178
+hlv_hold hlv_vpq view_o[17] 176
+hlv_hold hlv_vpq view_o[18] 177
+hlv_hold hlv_vpq view_o[19] 177
+hlv_hold hlv_vpq view_o[20] 177
+hlv_hold hlv_vpq view_o[21] 177
+hlv_hold hlv_vpq view_o[22] 177
+hlv_hold hlv_vpq view_o[23] 179
+hlv_hold hlv_vpq view_o[24] 178
+hlv_hold hlv_vpq view_o[25] 179
+hlv_hold hlv_vpq view_o[26] 176
+hlv_hold hlv_vpq view_o[27] 177
+hlv_hold hlv_vpq view_o[28] 180
+hlv_hold hlv_vpq view_o[29] 177
+hlv_hold hlv_vpq view_o[30] 177
+hlv_hold hlv_vpq view_o[31] 180
+hlv_hold hlv_vpq view_o[32] 180
+hlv_hold hlv_vpq view_o[33] 177
+hlv_hold hlv_vpq view_o[34] 178
+hlv_hold hlv_vpq view_o[35] 178
+hlv_hold hlv_vpq view_o[36] 177
+hlv_hold hlv_vpq view_o[37] 179
+hlv_hold hlv_vpq view_o[38] 178
+hlv_hold hlv_vpq view_o[39] 180
+hlv_hold hlv_vpq view_o[40] 179
+hlv_hold hlv_vpq view_o[41] 177
+hlv_hold hlv_vpq view_o[42] 179
+hlv_hold hlv_vpq view_o[43] 179
+hlv_hold hlv_vpq view_o[44] 180
+hlv_hold hlv_vpq view_o[45] 177
+hlv_hold hlv_vpq view_o[46] 178
+hlv_hold hlv_vpq view_o[47] 177
+hlv_hold hlv_vpq view_o[48] 178
+hlv_hold hlv_vpq view_o[49] 179
+hlv_hold hlv_vpq view_o[50] 179
+hlv_hold hlv_vpq view_o[51] 180
+hlv_hold hlv_vpq view_o[52] 179
+hlv_hold hlv_vpq view_o[53] 180
+hlv_hold hlv_vpq view_o[54] 178
+hlv_hold hlv_vpq view_o[55] 179
+hlv_hold hlv_vpq view_o[56] 180
+hlv_hold hlv_vpq view_o[57] 178
+hlv_hold hlv_vpq view_o[58] 178
+hlv_hold hlv_vpq view_o[59] 188
+hlv_hold hlv_vpq view_o[60] 178
+hlv_hold hlv_vpq view_o[61] 187
+hlv_hold hlv_vpq view_o[62] 180
+hlv_hold hlv_vpq view_o[63] 178
+hlv_hold hlv_vpq view_o[64] 181
+hlv_hold hlv_vpq view_o[65] 176
+hlv_hold hlv_vpq view_o[66] 177
+hlv_hold hlv_vpq view_o[67] 175
+hlv_hold hlv_vpq view_o[68] 177
+hlv_hold hlv_vpq view_o[69] 175
+hlv_hold hlv_vpq view_o[70] 175
+hlv_hold hlv_vpq view_o[71] 177
+hlv_hold hlv_vpq view_o[72] 177
+hlv_hold hlv_vpq view_o[73] 178
+hlv_hold hlv_vpq view_o[74] 131
+hlv_hold hlv_vpq view_o[75] 190
+hlv_hold hlv_vpq view_o[76] 177
+hlv_hold hlv_vpq view_o[77] 177
+hlv_hold hlv_vpq view_o[78] 176
+hlv_hold hlv_vpq view_o[79] 177
+hlv_hold hlv_vpq view_o[80] 179
+hlv_hold hlv_vpq view_o[81] 178
+hlv_hold hlv_vpq view_o[82] 175
+hlv_hold hlv_vpq view_o[83] 178
+hlv_hold hlv_vpq view_o[84] 174
+hlv_hold hlv_vpq view_o[85] 178
+hlv_hold hlv_vpq view_o[86] 177
+hlv_hold hlv_vpq view_o[87] 177
+hlv_hold hlv_vpq view_o[88] 180
+hlv_hold hlv_vpq view_o[89] 176
+hlv_hold hlv_vpq view_o[90] 179
+hlv_hold hlv_vpq view_o[91] 176
+hlv_hold hlv_vpq view_o[92] 178
+hlv_hold hlv_vpq view_o[93] 177
+hlv_hold hlv_vpq view_o[94] 176
+hlv_hold hlv_vpq view_o[95] 175
+hlv_hold hlv_vpq view_o[96] 177
+hlv_hold hlv_vpq view_o[97] 175
+hlv_hold hlv_vpq view_o[98] 176
+hlv_hold hlv_vpq view_o[99] 177
+hlv_hold hlv_vpq view_o[100] 175
+hlv_hold hlv_vpq view_o[101] 177
+hlv_hold hlv_vpq view_o[102] 178
+hlv_hold hlv_vpq view_o[103] 176
+hlv_hold hlv_vpq view_o[104] 178
+hlv_hold hlv_vpq view_o[105] 177
+hlv_hold hlv_vpq view_o[106] 176
+hlv_hold hlv_vpq view_o[107] 175
+hlv_hold hlv_vpq view_o[108] 176
+hlv_hold hlv_vpq view_o[109] 178
+hlv_hold hlv_vpq view_o[110] 175
+hlv_hold hlv_vpq view_o[111] 178
+hlv_hold hlv_vpq view_o[112] 180
+hlv_hold hlv_vpq view_o[113] 175
+hlv_hold hlv_vpq view_o[114] 178
+hlv_hold hlv_vpq view_o[115] 178
+hlv_hold hlv_vpq view_o[116] 179
+hlv_hold hlv_vpq view_o[117] 178
+hlv_hold hlv_vpq view_o[118] 178
+hlv_hold hlv_vpq view_o[119] 179
+hlv_hold hlv_vpq view_o[120] 178
+hlv_hold hlv_vpq view_o[121] 179
+hlv_hold hlv_vpq view_o[122] 178
+hlv_hold hlv_vpq view_o[123] 176
+hlv_hold hlv_vpq view_o[124] 180
+hlv_hold hlv_vpq view_o[125] 179
+hlv_hold hlv_vpq view_o[126] 180
+hlv_hold hlv_vpq view_o[127] 179
+hlv_hold hlv_vpq view_o[128] 185
+hlv_hold hlv_vpq view_o[129] 175
+hlv_hold hlv_vpq view_o[130] 180
+hlv_hold hlv_vpq view_o[131] 176
+hlv_hold hlv_vpq view_o[132] 177
+hlv_hold hlv_vpq view_o[133] 176
+hlv_hold hlv_vpq view_o[134] 179
+hlv_hold hlv_vpq view_o[135] 178
+hlv_hold hlv_vpq view_o[136] 179
+hlv_hold hlv_vpq view_o[137] 180
+hlv_hold hlv_vpq view_o[138] 175
+hlv_hold hlv_vpq view_o[139] 181
+hlv_hold hlv_vpq view_o[140] 179
+hlv_hold hlv_vpq view_o[141] 170
+hlv_hold hlv_vpq view_o[142] 170
+hlv_hold hlv_vpq view_o[143] 178
+hlv_hold hlv_vpq view_o[144] 177
+hlv_hold hlv_vpq view_o[145] 171
+hlv_hold hlv_vpq view_o[146] 172
+hlv_hold hlv_vpq view_o[147] 172
+hlv_hold hlv_vpq view_o[148] 172
+hlv_hold hlv_vpq view_o[149] 175
+hlv_hold hlv_vpq view_o[150] 132
+hlv_hold hlv_vpq view_o[151] 184
+hlv_hold hlv_vpq view_o[152] 178
+hlv_hold hlv_vpq view_o[153] 180
+hlv_hold hlv_vpq view_o[154] 175
+hlv_hold hlv_vpq view_o[155] 178
+hlv_hold hlv_vpq view_o[156] 175
+hlv_hold hlv_vpq view_o[157] 178
+hlv_hold hlv_vpq view_o[158] 178
+hlv_hold hlv_vpq view_o[159] 177
+hlv_hold hlv_vpq view_o[160] 178
+hlv_hold hlv_vpq view_o[161] 179
+hlv_hold hlv_vpq view_o[162] 182
+hlv_hold hlv_vpq view_o[163] 177
+hlv_hold hlv_vpq view_o[164] 178
+hlv_hold hlv_vpq view_o[165] 179
+hlv_hold hlv_vpq view_o[166] 176
+hlv_hold hlv_vpq view_o[167] 177
+hlv_hold hlv_vpq view_o[168] 178
+hlv_hold hlv_vpq view_o[169] 180
+hlv_hold hlv_vpq view_o[170] 175
+hlv_hold hlv_vpq view_o[171] 179
+hlv_hold hlv_vpq view_o[172] 179
+hlv_hold hlv_vpq view_o[173] 178
+hlv_hold hlv_vpq view_o[174] 178
+hlv_hold hlv_vpq view_o[175] 181
+hlv_hold hlv_vpq view_o[176] 177
+hlv_hold hlv_vpq view_o[177] 179
+hlv_hold hlv_vpq view_o[178] 177
+hlv_hold hlv_vpq view_o[179] 178
+hlv_hold hlv_vpq view_o[180] 177
+hlv_hold hlv_vpq view_o[181] 177
+hlv_hold hlv_vpq view_o[182] 177
+hlv_hold hlv_vpq view_o[183] 176
+hlv_hold hlv_vpq view_o[184] 177
+hlv_hold hlv_vpq view_o[185] 176
+hlv_hold hlv_vpq view_o[186] 178
+hlv_hold hlv_vpq view_o[187] 180
+hlv_hold hlv_vpq view_o[188] 179
+hlv_hold hlv_vpq view_o[189] 180
+hlv_hold hlv_vpq view_o[190] 179
+hlv_hold hlv_vpq view_o[191] 181
+hlv_hold hlv_vpq view_o[192] 184
+hlv_hold hlv_vpq view_o[193] 180
+hlv_hold hlv_vpq view_o[194] 183
+hlv_hold hlv_vpq view_o[195] 181
+hlv_hold hlv_vpq view_o[196] 177
+hlv_hold hlv_vpq view_o[197] 179
+hlv_hold hlv_vpq view_o[198] 175
+hlv_hold hlv_vpq view_o[199] 177
+hlv_hold hlv_vpq view_o[200] 175
+hlv_hold hlv_vpq view_o[201] 180
+hlv_hold hlv_vpq view_o[202] 179
+hlv_hold hlv_vpq view_o[203] 179
+hlv_hold hlv_vpq view_o[204] 179
+hlv_hold hlv_vpq view_o[205] 188
+hlv_hold hlv_vpq view_o[206] 179
+hlv_hold hlv_vpq view_o[207] 192
+hlv_hold hlv_vpq view_o[208] 179
+hlv_hold hlv_vpq view_o[209] 179
+hlv_hold hlv_vpq view_o[210] 182
+hlv_hold hlv_vpq view_o[211] 178
+hlv_hold hlv_vpq view_o[212] 190
+hlv_hold hlv_vpq view_o[213] 177
+hlv_hold hlv_vpq view_o[214] 178
+hlv_hold hlv_vpq view_o[215] 176
+hlv_hold hlv_vpq view_o[216] 177
+hlv_hold hlv_vpq view_o[217] 172
+hlv_hold hlv_vpq view_o[218] 173
+hlv_hold hlv_vpq view_o[219] 177
+hlv_hold hlv_vpq view_o[220] 178
+hlv_hold hlv_vpq view_o[221] 177
+hlv_hold hlv_vpq view_o[222] 173
+hlv_hold hlv_vpq view_o[223] 177
+hlv_hold hlv_vpq view_o[224] 173
+hlv_hold hlv_vpq view_o[225] 177
+hlv_hold hlv_vpq view_o[226] 131
+hlv_hold hlv_vpq view_o[227] 187
+hlv_hold hlv_vpq wb_i[0] 115
+hlv_hold hlv_vpq wb_i[1] 115
+hlv_hold hlv_vpq wb_i[2] 115
+hlv_hold hlv_vpq wb_i[3] 115
+hlv_hold hlv_vpq wb_i[4] 115
+hlv_hold hlv_vpq wb_i[5] 115
+hlv_hold hlv_vpq wb_i[6] 115
+hlv_hold hlv_vpq wb_i[7] 115
+hlv_hold hlv_vpq wb_i[8] 115
+hlv_hold hlv_vpq wb_i[9] 114
+hlv_hold hlv_vpq wb_i[10] 114
+hlv_hold hlv_vpq wb_i[11] 114
+hlv_hold hlv_vpq wb_i[12] 115
+hlv_hold hlv_vpq wb_i[13] 114
+hlv_hold hlv_vpq wb_i[14] 115
+hlv_hold hlv_vpq wb_i[15] 115
+hlv_hold hlv_vpq wb_i[16] 114
+hlv_hold hlv_vpq wb_i[17] 115
+hlv_hold hlv_vpq wb_i[18] 115
+hlv_hold hlv_vpq wb_i[19] 114
+hlv_hold hlv_vpq wb_i[20] 115
+hlv_hold hlv_vpq wb_i[21] 115
+hlv_hold hlv_vpq wb_i[22] 114
+hlv_hold hlv_vpq wb_i[23] 115
+hlv_hold hlv_vpq wb_i[24] 115
+hlv_hold hlv_vpq wb_i[25] 114
+hlv_hold hlv_vpq wb_i[26] 115
+hlv_hold hlv_vpq wb_i[27] 114
+hlv_hold hlv_vpq wb_i[28] 115
+hlv_hold hlv_vpq wb_i[29] 115
+hlv_hold hlv_vpq wb_i[30] 115
+hlv_hold hlv_vpq wb_i[31] 115
+hlv_hold hlv_vpq wb_i[32] 115
+hlv_hold hlv_vpq wb_i[33] 115
+hlv_hold hlv_vpq wb_i[34] 115
+hlv_hold hlv_vpq wb_i[35] 115
+hlv_hold hlv_vpq wb_i[36] 115
+hlv_hold hlv_vpq wb_i[37] 114
+hlv_hold hlv_vpq wb_i[38] 114
+hlv_hold hlv_vpq wb_i[39] 114
+hlv_hold hlv_vpq wb_i[40] 115
+hlv_hold hlv_vpq wb_i[41] 114
+hlv_hold hlv_vpq wb_i[42] 115
+hlv_hold hlv_vpq wb_i[43] 115
+hlv_hold hlv_vpq wb_i[44] 114
+hlv_hold hlv_vpq wb_i[45] 114
+hlv_hold hlv_vpq wb_i[46] 115
+hlv_hold hlv_vpq wb_i[47] 115
+hlv_hold hlv_vpq wb_i[48] 115
+hlv_hold hlv_vpq wb_i[49] 114
+hlv_hold hlv_vpq wb_i[50] 115
+hlv_hold hlv_vpq wb_i[51] 115
+hlv_hold hlv_vpq wb_i[52] 114
+hlv_hold hlv_vpq wb_i[53] 114
+hlv_hold hlv_vpq wb_i[54] 115
+hlv_hold hlv_vpq wb_i[55] 115
+hlv_hold hlv_vpq wb_i[56] 114
+hlv_hold hlv_vpq wb_i[57] 115
+hlv_hold hlv_vpq wb_i[58] 115
+hlv_hold hlv_vpq wb_i[59] 114
+hlv_hold hlv_vpq wb_i[60] 115
+hlv_hold hlv_vpq wb_i[61] 114
+hlv_hold hlv_vpq wb_i[62] 115
+hlv_hold hlv_vpq wb_i[63] 114
+hlv_hold hlv_vpq wb_i[64] 257
+hlv_hold hlv_vpq wb_i[65] 115
+hlv_hold hlv_vpq wb_i[66] 115
+hlv_hold hlv_vpq wb_i[67] 115
+hlv_hold hlv_vpq wb_i[68] 114
+hlv_hold hlv_vpq wb_i[69] 113
+hlv_hold hlv_vpq wb_i[70] 114
+hlv_hold hlv_vpq wb_i[71] 135
+hlv_hold hlv_vpq wb_i[72] 114
+hlv_hold hlv_vpq wb_i[73] 114
+hlv_hold hlv_vpq wb_i[74] 115
+hlv_hold hlv_vpq wb_i[75] 114
+hlv_hold hlv_vpq wb_i[76] 114
+hlv_hold hlv_vpq wb_i[77] 114
+hlv_hold hlv_vpq wb_i[78] 115
+hlv_hold hlv_vpq wb_i[79] 114
+hlv_hold hlv_vpq wb_i[80] 114
+hlv_hold hlv_vpq wb_i[81] 114
+hlv_hold hlv_vpq wb_i[82] 114
+hlv_hold hlv_vpq wb_i[83] 114
+hlv_hold hlv_vpq wb_i[84] 114
+hlv_hold hlv_vpq wb_i[85] 114
+hlv_hold hlv_vpq wb_i[86] 114
+hlv_hold hlv_vpq wb_i[87] 114
+hlv_hold hlv_vpq wb_i[88] 114
+hlv_hold hlv_vpq wb_i[89] 114
+hlv_hold hlv_vpq wb_i[90] 114
+hlv_hold hlv_vpq wb_i[91] 114
+hlv_hold hlv_vpq wb_i[92] 114
+hlv_hold hlv_vpq wb_i[93] 114
+hlv_hold hlv_vpq wb_i[94] 114
+hlv_hold hlv_vpq wb_i[95] 114
+hlv_hold hlv_vpq wb_i[96] 114
+hlv_hold hlv_vpq wb_i[97] 114
+hlv_hold hlv_vpq wb_i[98] 114
+hlv_hold hlv_vpq wb_i[99] 114
+hlv_hold hlv_vpq wb_i[100] 114
+hlv_hold hlv_vpq wb_i[101] 114
+hlv_hold hlv_vpq wb_i[102] 115
+hlv_hold hlv_vpq wb_i[103] 114
+hlv_hold hlv_vpq wb_i[104] 114
+hlv_hold hlv_vpq wb_i[105] 115
+hlv_hold hlv_vpq wb_i[106] 114
+hlv_hold hlv_vpq wb_i[107] 114
+hlv_hold hlv_vpq wb_i[108] 115
+hlv_hold hlv_vpq wb_i[109] 114
+hlv_hold hlv_vpq wb_i[110] 114
+hlv_hold hlv_vpq wb_i[111] 114
+hlv_hold hlv_vpq wb_i[112] 114
+hlv_hold hlv_vpq wb_i[113] 114
+hlv_hold hlv_vpq wb_i[114] 114
+hlv_hold hlv_vpq wb_i[115] 114
+hlv_hold hlv_vpq wb_i[116] 114
+hlv_hold hlv_vpq wb_i[117] 114
+hlv_hold hlv_vpq wb_i[118] 115
+hlv_hold hlv_vpq wb_i[119] 114
+hlv_hold hlv_vpq wb_i[120] 114
+hlv_hold hlv_vpq wb_i[121] 114
+hlv_hold hlv_vpq wb_i[122] 114
+hlv_hold hlv_vpq wb_i[123] 114
+hlv_hold hlv_vpq wb_i[124] 114
+hlv_hold hlv_vpq wb_i[125] 114
+hlv_hold hlv_vpq wb_i[126] 114
+hlv_hold hlv_vpq wb_i[127] 114
+hlv_hold hlv_vpq wb_i[128] 114
+hlv_hold hlv_vpq wb_i[129] 114
+hlv_hold hlv_vpq wb_i[130] 115
+hlv_hold hlv_vpq wb_i[131] 114
+hlv_hold hlv_vpq wb_i[132] 114
+hlv_hold hlv_vpq wb_i[133] 114
+hlv_hold hlv_vpq wb_i[134] 114
+hlv_hold hlv_vpq wb_i[135] 114
+hlv_hold hlv_vpq wb_i[136] 246
+hlv_hold hlv_vpq wb_i[137] 115
+hlv_hold hlv_vpq wb_i[138] 115
+hlv_hold hlv_vpq wb_i[139] 115
+hlv_hold hlv_vpq wb_i[140] 112
+hlv_hold hlv_vpq wb_i[141] 112
+hlv_hold hlv_vpq wb_i[142] 112
+hlv_hold hlv_vpq wb_i[143] 136
+hlv_hold hlv_vpq wb_i[144] 114
+hlv_hold hlv_vpq wb_i[145] 115
+hlv_hold hlv_vpq wb_i[146] 114
+hlv_hold hlv_vpq wb_i[147] 114
+hlv_hold hlv_vpq wb_i[148] 114
+hlv_hold hlv_vpq wb_i[149] 114
+hlv_hold hlv_vpq wb_i[150] 115
+hlv_hold hlv_vpq wb_i[151] 114
+hlv_hold hlv_vpq wb_i[152] 114
+hlv_hold hlv_vpq wb_i[153] 114
+hlv_hold hlv_vpq wb_i[154] 114
+hlv_hold hlv_vpq wb_i[155] 114
+hlv_hold hlv_vpq wb_i[156] 114
+hlv_hold hlv_vpq wb_i[157] 114
+hlv_hold hlv_vpq wb_i[158] 114
+hlv_hold hlv_vpq wb_i[159] 114
+hlv_hold hlv_vpq wb_i[160] 114
+hlv_hold hlv_vpq wb_i[161] 115
+hlv_hold hlv_vpq wb_i[162] 114
+hlv_hold hlv_vpq wb_i[163] 114
+hlv_hold hlv_vpq wb_i[164] 115
+hlv_hold hlv_vpq wb_i[165] 114
+hlv_hold hlv_vpq wb_i[166] 114
+hlv_hold hlv_vpq wb_i[167] 114
+hlv_hold hlv_vpq wb_i[168] 114
+hlv_hold hlv_vpq wb_i[169] 114
+hlv_hold hlv_vpq wb_i[170] 115
+hlv_hold hlv_vpq wb_i[171] 114
+hlv_hold hlv_vpq wb_i[172] 115
+hlv_hold hlv_vpq wb_i[173] 114
+hlv_hold hlv_vpq wb_i[174] 114
+hlv_hold hlv_vpq wb_i[175] 115
+hlv_hold hlv_vpq wb_i[176] 114
+hlv_hold hlv_vpq wb_i[177] 114
+hlv_hold hlv_vpq wb_i[178] 114
+hlv_hold hlv_vpq wb_i[179] 114
+hlv_hold hlv_vpq wb_i[180] 114
+hlv_hold hlv_vpq wb_i[181] 114
+hlv_hold hlv_vpq wb_i[182] 114
+hlv_hold hlv_vpq wb_i[183] 114
+hlv_hold hlv_vpq wb_i[184] 115
+hlv_hold hlv_vpq wb_i[185] 114
+hlv_hold hlv_vpq wb_i[186] 114
+hlv_hold hlv_vpq wb_i[187] 114
+hlv_hold hlv_vpq wb_i[188] 114
+hlv_hold hlv_vpq wb_i[189] 114
+hlv_hold hlv_vpq wb_i[190] 114
+hlv_hold hlv_vpq wb_i[191] 115
+hlv_hold hlv_vpq wb_i[192] 114
+hlv_hold hlv_vpq wb_i[193] 114
+hlv_hold hlv_vpq wb_i[194] 115
+hlv_hold hlv_vpq wb_i[195] 115
+hlv_hold hlv_vpq wb_i[196] 114
+hlv_hold hlv_vpq wb_i[197] 114
+hlv_hold hlv_vpq wb_i[198] 114
+hlv_hold hlv_vpq wb_i[199] 114
+hlv_hold hlv_vpq wb_i[200] 114
+hlv_hold hlv_vpq wb_i[201] 114
+hlv_hold hlv_vpq wb_i[202] 114
+hlv_hold hlv_vpq wb_i[203] 114
+hlv_hold hlv_vpq wb_i[204] 114
+hlv_hold hlv_vpq wb_i[205] 114
+hlv_hold hlv_vpq wb_i[206] 114
+hlv_hold hlv_vpq wb_i[207] 114
+hlv_hold hlv_vpq wb_i[208] 246
+hlv_hold hlv_vpq wb_i[209] 115
+hlv_hold hlv_vpq wb_i[210] 115
+hlv_hold hlv_vpq wb_i[211] 114
+hlv_hold hlv_vpq wb_i[212] 113
+hlv_hold hlv_vpq wb_i[213] 113
+hlv_hold hlv_vpq wb_i[214] 113
+hlv_hold hlv_vpq wb_i[215] 138

@@ -65,6 +65,18 @@ proc hlv_unit_output {design port} {
   hlv_unit_input $design $port
 }
 
+# Record the hold time of a port that a block input reaches
+# The driver holds the port until that time and the receiver takes it to
+# change hold_spread earlier, but never before a block port may change.
+set hold_spread 20
+array unset hlv_port_hold
+proc hlv_hold {design port time} {
+  global hlv_design hlv_port_hold
+  if {$design eq $hlv_design} {
+    set hlv_port_hold($port) $time
+  }
+}
+
 # Read back the APB data in the cycle of the access
 # The read data and the error follow the access phase through the register
 # read mux, so the bus master has 1,000 ps to capture them.
@@ -121,15 +133,20 @@ proc hlv_time_of {port} {
 }
 
 proc hlv_hold_of {port} {
-  global hlv_unit_port boundary_hold unit_hold_in unit_hold_out
+  global hlv_unit_port hlv_port_hold boundary_hold unit_hold_in unit_hold_out hold_spread
   set name [get_full_name $port]
   set bus [regsub {\[[0-9]+\]$} $name ""]
-  if {![info exists hlv_unit_port($name)] && ![info exists hlv_unit_port($bus)]} {
-    return $boundary_hold
-  } elseif {[get_property $port direction] eq "input"} {
-    return $unit_hold_in
+  set input [expr {[get_property $port direction] eq "input"}]
+  if {[info exists hlv_unit_port($name)] || [info exists hlv_unit_port($bus)]} {
+    return [expr {$input ? $unit_hold_in : $unit_hold_out}]
   }
-  return $unit_hold_out
+  foreach item [list $name $bus] {
+    if {[info exists hlv_port_hold($item)]} {
+      set hold $hlv_port_hold($item)
+      return [expr {$input ? max($boundary_hold, $hold - $hold_spread) : $hold}]
+    }
+  }
+  return $boundary_hold
 }
 
 set block_tops {hlv_top hlv_top_layout hlv_replay_top hlv_replay_top_layout}

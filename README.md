@@ -421,21 +421,32 @@ engine's requests, which the select picks after the flops of the cycle
 `BUFx2` and every unit output carries 3 fF, the input buffer of the
 neighbouring unit and a short wire.
 
-A block port changes no earlier than 100 ps after the block's clock pin, and
-so can every unit port that a block input reaches through logic alone, in
-this unit or in units before it. Such an input assumes a change 150 ps
-before the flops clock and pads the path to its flops, and such an output
-holds no longer than the block input. The driving unit pads such an output
-instead, and holds it like the others, where its time leaves the receivers
-less than 350 ps of slack, the slow-corner delay of that padding, and where
-it drives `hlv_table`, whose inputs run straight to macro pins. Every other
-output holds for 40 ps
-after its flops clock, about one clock-to-output delay of a flop at the fast
-corner, block ports included. The receiver assumes 20 ps, because the
-reference registers of two units line up at the slow corner only, and at the
-fast corner, where their trees speed up by different factors, they can differ
-by about 18 ps. For the same reason `syn/pnr_check.sh` asks for 20 ps of setup
-slack at the fast corner.
+A block port changes no earlier than 100 ps after the block's clock pin. A
+unit port bit that only unit flops drive, through no path from a block
+input, holds for 40 ps after its flops clock (290 ps), about one
+clock-to-output delay of a flop at the fast corner, block ports included.
+The receiver assumes 20 ps (270 ps), because the reference registers of two
+units line up at the slow corner only, and at the fast corner, where their
+trees speed up by different factors, they can differ by about 18 ps. For the
+same reason `syn/pnr_check.sh` asks for 20 ps of setup slack at the fast
+corner.
+
+A bit that a block input reaches through logic alone, in this unit or in
+units before it, and every bit into `hlv_table`, has a hold time *h* of its
+own. The driver holds it until *h*, and the receiver takes it to change at
+*h* - 20 ps, but never before 100 ps. `make budget` times the synthesized
+block at the fast corner with every block input changing at 100 ps and no
+crossing charge (`syn/budget_hold.tcl`), and takes the bit's earliest
+arrival *a* and the earliest change *r* that the paths after it still meet
+hold with. Where *a* - *r* is 20 ps or more, *h* lies halfway between
+*r* + 20 and *a*, and neither side needs to pad. Otherwise the receiver pads,
+with *h* = *a*, unless its setup slack on the bit is too small for the delay
+chain (at the slow corner a chain takes about 350/170 of its fast-corner
+delay), and then the driver pads, with *h* = *r* + 20. A bit that a block
+input or logic outside the units drives into a unit keeps 100 ps, so its
+receiver pads. Every bit into `hlv_table` is held by its driver until
+*r* + 20, because the table's inputs run straight to macro pins across its
+array, and its macros clock at 310 ps and keep their inputs for 50 ps.
 
 `make budget` places *t* for every unit port bit. It synthesizes each block
 at its layout configuration with every module kept and times it with every
@@ -447,11 +458,11 @@ with at least 100 ps (or half the slack, if less) for each side, because a
 short side, such as a flop that drives a port, grows most in the layout. A
 unit next to a block port takes all of the slack on its side, and an output
 that a block port loads must reach it by the block port's own time. `make
-budget` also lists the unit port bits that no block input reaches through
-logic alone (of the inputs, only those that unit flops drive), and fails when
-a receiver assumes a longer hold than its driver gives. The times are in `syn/budget_hlv_top.sdc`
-and `syn/budget_hlv_replay_top.sdc`, and `make budget` must be run again when
-the RTL changes.
+budget` also lists the unit port bits that hold for 290 ps, writes the hold
+time of every other bit, and fails when a receiver takes a bit to change
+later than 20 ps before its driver's hold time, unless at 100 ps. The times
+are in `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc`, and
+`make budget` must be run again when the RTL changes.
 
 A unit placed once per thread (`hlv_train_lane`, `hlv_train_queue`) has one
 time per port bit for both instances, and `make pnr` lays it out once for
