@@ -26,7 +26,7 @@ ROB age). Both blocks pass `make ci`, `make synth` at 400 MHz with positive
 slack and `make gls`. The units are laid out against boundary budgets in
 which the input and output delays of every unit boundary add up to the
 clock period under a balanced block clock tree (see Layout), and `make pnr`
-signs off only some of them against those budgets (see Known issues). The second
+fails (see Known issues). The second
 companion block, a memory-dependence predictor, is not built yet (see Known
 issues), and no known issue is a data corruption or a hang while the core
 keeps to the protocol of the interface specification.
@@ -483,8 +483,9 @@ within the 250 ps (310 ps in `hlv_table`) of the balanced tree at WC, and the
 reset recovery and
 removal paths are timed (`hlv_table` has no flops and no reset input).
 
-The predictor's units, laid out from this release's RTL and budgets (`make
-pnr`), with the worst slack of each check in ps:
+The tables give the last layout of each unit with `make pnr`, from the RTL
+and budgets of commit 913d899, with the worst slack of each check in ps. No
+unit has been laid out again against the current budgets and hold times.
 
 | Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -501,9 +502,7 @@ pnr`), with the worst slack of each check in ps:
 
 A unit marked "after global routing" was not routed in detail, because it
 already missed, and its figures are the worst setup and hold paths of the
-flow's global-routing report, both at WC. `hlv_validate` misses hold by one
-output (`mispredict_o[7]`), which changes 99.4 ps after the clock edge
-against the 100 ps that every input assumes.
+flow's global-routing report, both at WC.
 
 Every unit repairs setup and hold after clock tree synthesis in a hook of its
 own (`syn/hlv_cts_repair.tcl`), which may use the hold buffer cells that the
@@ -516,11 +515,15 @@ The units use 40% core utilization, except `hlv_train_lane` and
 thousands of ports need the perimeter.
 
 `hlv_table` has no flops, so every input goes straight to a macro pin.
-`syn/hlv_table_macros.tcl` places its 80 macros in groups of four whose clock
-pins meet in one gap, and a fanout limit of eight keeps the clock leaves
-short. Its detailed routing took 20 GB in the layout of release
-1.0, so `make pnr` needs a machine with more than 20 GB of memory free for
-it.
+`syn/hlv_table_macros.tcl` places its 80 macros in 20 groups of four, in
+three rows of seven, whose clock pins meet in one gap. The flow's clock tree
+builder skips the table, and `syn/hlv_table_cts.tcl` builds a fixed tree of
+buffers instead: a trunk from `clk_i` to the array centre, a driver per row,
+one per group and one per macro, routed on M6 and M7, so every macro is
+reached over the same number of stages. This tree has not been laid out to
+a detailed route yet. The detailed routing of the table took 20 GB in the
+layout of release 1.0, so `make pnr` needs a machine with more than 20 GB of
+memory free for it.
 
 The engine has 56,041 cells at `HlvReplayCfgLayout` (the synthesis step of
 `make gls`), so `make pnr` lays out its units one at a time too, from the
@@ -534,10 +537,9 @@ same flow configuration, SDC and kind of budget.
 | `hlv_replay_rename` | 24,442 | 2,751 | -0.7 | +34.1 | +144.3 | +37.9 | 0 | fails setup |
 | `hlv_replay_window` | | | -40.2 | -87.7 | | | | fails after global routing |
 
-`hlv_replay_rename` met setup and hold after global routing (+1.1 ps and
-+24.4 ps at WC). Its flow steps took 1 h 31 min in all and peaked at
-12.6 GB, in the detailed routing, and it misses setup at WC by 0.7 ps after
-it.
+In that layout `hlv_replay_rename` met setup and hold after global routing
+(+1.1 ps and +24.4 ps at WC), took 1 h 31 min in all and peaked at 12.6 GB,
+in the detailed routing, after which it missed setup at WC by 0.7 ps.
 `hlv_replay_window` was not routed in detail, because it already missed.
 
 `hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
@@ -557,27 +559,25 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- `make pnr` fails. The figures in the Layout tables come from layouts
-  against earlier budgets, and no unit has been laid out again since the
-  hold budget changed to give every port that a block input reaches the
-  block's hold time. The known causes of the misses follow.
+- `make pnr` fails. The figures in the Layout tables come from layouts of
+  commit 913d899, and no unit has been laid out against the current budgets
+  and hold times.
 - An output that a block input reaches and that drives a block output port
   is timed for hold from its reference register with the tree taken at
   250 ps at both corners. Its paths from the unit's own flops are not
   compared with the 100 ps of the block port at the fast corner, which they
   clear unless the fast corner's tree up to the unit's flops is shorter
   than about 70 ps (design review L10).
-- `hlv_table` misses setup by 109.8 ps at WC after global routing and was not
-  routed in detail. Its clock tree ends in leaves that drive five macro
-  clock pins over wires of up to 173 ps. The reference macro, the middle one
-  in name order, clocks 446 ps after the unit's clock pin, so an input that
-  reaches a macro clocked at 309 ps (`meta_rd_row_i[11]`) misses setup, and
-  the tree takes longer than the 310 ps of the balanced tree. A tree with leaves next to each group of
-  macros, and a reference chosen by clock arrival, are the fixes. Neither is
-  done.
+- The reference register of `hlv_table` is the middle macro read clock in
+  name order, not one chosen by clock arrival.
 - The block's clock insertion is taken as 250 ps at both corners, so at BC,
   where the trees are about a third faster, an input that a block port can
-  reach is padded for about 90 ps more than it needs.
+  reach is padded for about 90 ps more than it needs, and the setup of a
+  block input at BC is timed about 90 ps earlier than it arrives, which any
+  path that meets setup at WC clears by far. The macro lag of 60 ps shrinks
+  the same way, so a bit that `hlv_table` drives can change about 20 ps
+  earlier against its receiver's flops than the 18 ps spread allows, which
+  the macros' read delay of 218 ps clears (design review L18).
 - The units are taken to abut, with a `BUFx2` on every input and 3 fF on
   every output. A longer wire between two units is in no check.
 - The layout is signed off unit by unit only. The little logic of `hlv_top`
