@@ -483,8 +483,8 @@ within the 250 ps (310 ps in `hlv_table`) of the balanced tree at WC, and the
 reset recovery and
 removal paths are timed (`hlv_table` has no flops and no reset input).
 
-The tables give the last layout of each unit with `make pnr`, from the RTL
-and budgets of commit 913d899, with the worst slack of each check in ps. No
+The tables give the last layout of each unit with `make pnr` before the
+current budgets and hold times, with the worst slack of each check in ps. No
 unit has been laid out again against the current budgets and hold times.
 
 | Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
@@ -559,9 +559,9 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- `make pnr` fails. The figures in the Layout tables come from layouts of
-  commit 913d899, and no unit has been laid out against the current budgets
-  and hold times.
+- `make pnr` fails. The figures in the Layout tables come from layouts
+  against earlier budgets, and no unit has been laid out against the current
+  budgets and hold times.
 - An output that a block input reaches and that drives a block output port
   is timed for hold from its reference register with the tree taken at
   250 ps at both corners. Its paths from the unit's own flops are not
