@@ -128,11 +128,13 @@ allocation from flops of their own, loaded only by allocations, so that the
 flop forwarding does not wait on the high-fanout nets of the table write.
 
 The NRU touches of a cycle are registered and written into the NRU bits at
-the end of the next cycle, thread 0 first. The way of a touch is known only
-after the victim choice, late in S1, and this keeps the NRU update off that
-path. A victim choice applies the registered touches to the NRU bits of its
-set, so it sees every touch of the cycles before its own, as if the bits had
-been written at once.
+the end of the next cycle, thread 0 first. The way of a new line is known only
+after the victim choice, late in S1, so a lane sends the touch of a miss
+without a way, marked as a victim's, and ``hlv_alloc`` takes the way and the
+refusal from the victim it holds. Neither the NRU update nor the lane's touch
+then waits on the victim choice. A victim choice applies the registered
+touches to the NRU bits of its set, so it sees every touch of the cycles
+before its own, as if the bits had been written at once.
 
 Each reader sees the flops as they are at the start of its cycle, with the
 changes of that cycle forwarded where this document says so. A victim choice

@@ -94,6 +94,8 @@ module hlv_alloc
 
   // NRU touches, applied one cycle after they are asked
   hlv_nru_touch_t  [NumThreads-1:0]                    touch_q;
+  logic            [NumThreads-1:0]                    touch_valid;
+  way_t            [NumThreads-1:0]                    touch_way;
   set_t            [NumThreads-1:0]                    touch_set;
   set_mask_t       [NumThreads-1:0]                    touch_hit;
   logic                                                same_set;
@@ -368,9 +370,8 @@ module hlv_alloc
     end
   end
 
-  // Register the touches. The way of a touch comes from the victim choice
-  // late in the cycle, so the NRU bits take it one cycle later, and the victim
-  // choice applies the registered touches to the bits it reads.
+  // Register the touches. The NRU bits take them one cycle later, and the
+  // victim choice applies the registered touches to the bits it reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       touch_q <= '0;
@@ -379,25 +380,36 @@ module hlv_alloc
     end
   end
 
+  // Take the way of a new line from its held victim
+  // The lane sends the touch of a miss before the victim choice, so the way
+  // and the refusal are taken from the response registered in held_q, and the
+  // choice stays off the lane's touch path.
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      touch_valid[thread] = touch_q[thread].valid &&
+          (!touch_q[thread].victim || held_q[thread][0].valid);
+      touch_way[thread] = touch_q[thread].victim ? held_q[thread][0].way : touch_q[thread].way;
+    end
+  end
+
   // Apply the touches of both lanes, thread 0 first
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       touch_set[thread] = touch_q[thread].set[SetBits-1:0];
     end
-    same_set = touch_q[0].valid && (touch_set[0] == touch_set[1]);
-    touched[0] = touch(nru_q[touch_set[0]], touch_q[0].way, touch_q[0].allowed);
+    same_set = touch_valid[0] && (touch_set[0] == touch_set[1]);
+    touched[0] = touch(nru_q[touch_set[0]], touch_way[0], touch_q[0].allowed);
     touched[1] =
-        touch(same_set ? touched[0] : nru_q[touch_set[1]], touch_q[1].way, touch_q[1].allowed);
+        touch(same_set ? touched[0] : nru_q[touch_set[1]], touch_way[1], touch_q[1].allowed);
     for (int thread = 0; thread < NumThreads; thread++) begin
-      touch_hit[thread] = touch_q[thread].valid ? decode_set(touch_set[thread]) : '0;
+      touch_hit[thread] = touch_valid[thread] ? decode_set(touch_set[thread]) : '0;
     end
 
     // Read the bits of the victim's set as they are after the registered touches
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (touch_q[1].valid && (touch_set[1] == victim_req_i[thread].set[SetBits-1:0])) begin
+      if (touch_valid[1] && (touch_set[1] == victim_req_i[thread].set[SetBits-1:0])) begin
         victim_nru[thread] = touched[1];
-      end else if (touch_q[0].valid &&
-                   (touch_set[0] == victim_req_i[thread].set[SetBits-1:0])) begin
+      end else if (touch_valid[0] && (touch_set[0] == victim_req_i[thread].set[SetBits-1:0])) begin
         victim_nru[thread] = touched[0];
       end else begin
         victim_nru[thread] = nru_q[victim_req_i[thread].set[SetBits-1:0]];
@@ -475,6 +487,15 @@ module hlv_alloc
         alloc_old_valid[thread] == valid_q[change_set[thread]][line_change_i[thread].way] &&
         (!alloc_old_valid[thread] ||
          alloc_old_owner[thread] == owner_q[change_set[thread]][line_change_i[thread].way]));
+
+    // A new line's touch comes with its victim request, and a touch names an allowed way
+    a_touch_with_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        nru_touch_i[thread].valid && nru_touch_i[thread].victim |-> victim_req_i[thread].valid);
+
+    a_touch_allowed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        touch_valid[thread] |-> touch_q[thread].allowed[touch_way[thread]]);
 
     a_thread_lane_only_allocates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -357,9 +357,11 @@ package hlv_pkg;
     logic [1:0] way;
   } hlv_victim_rsp_t;
 
-  // NRU update for a trained line
+  // NRU update for a trained line. A new line's touch names no way, because
+  // hlv_alloc chose the victim in the same cycle and takes its way from there.
   typedef struct packed {
     logic valid;
+    logic victim;
     logic [MaxSetBits-1:0] set;
     logic [1:0] way;
     logic [NumWays-1:0] allowed;

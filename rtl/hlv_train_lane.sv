@@ -204,11 +204,15 @@ module hlv_train_lane
   end
 
   // Touch the NRU bit of the trained way
+  // A miss sends its touch before the victim choice and leaves the way and the
+  // refusal to hlv_alloc, which made the choice, so no response of this cycle
+  // from hlv_alloc runs back out on the touch.
   always_comb begin
     nru_touch_o = '0;
-    nru_touch_o.valid = s1_keep;
+    nru_touch_o.valid = s1_found || s1_miss;
+    nru_touch_o.victim = s1_miss;
     nru_touch_o.set = s1_op_q.entry.set;
-    nru_touch_o.way = s1_way;
+    nru_touch_o.way = s1_line_way;
     nru_touch_o.allowed = s1_allowed;
   end
 
@@ -664,7 +668,13 @@ module hlv_train_lane
 
   a_touch_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      nru_touch_o.valid |-> s1_allowed[nru_touch_o.way]);
+      nru_touch_o.valid && !nru_touch_o.victim |-> s1_allowed[nru_touch_o.way]);
+
+  // A touch names its way unless it goes with a victim request
+  a_touch_victim_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      nru_touch_o.valid |-> (nru_touch_o.victim == victim_req_o.valid) &&
+      (nru_touch_o.victim || (s1_keep && nru_touch_o.way == s1_way)));
 
   // An update of a domain under invalidation at issue + 2 writes nothing
   a_suppressed_writes_nothing :

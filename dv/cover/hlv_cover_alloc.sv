@@ -32,9 +32,14 @@ module hlv_cover_alloc
     partitioned_reset = 1'b0;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       logic [NumWays-1:0] bits;
-      bits = nru_q[nru_touch_i[thread].set[SetBits-1:0]] |
-          (NumWays'(1) << nru_touch_i[thread].way);
-      if (nru_touch_i[thread].valid && nru_touch_i[thread].allowed != '1 &&
+      logic [1:0] way;
+      logic valid;
+      // Take the way of a new line's touch from the victim choice
+      way = nru_touch_i[thread].victim ? victim_rsp_o[thread].way : nru_touch_i[thread].way;
+      valid = nru_touch_i[thread].valid &&
+          !(nru_touch_i[thread].victim && victim_rsp_o[thread].refuse);
+      bits = nru_q[nru_touch_i[thread].set[SetBits-1:0]] | (NumWays'(1) << way);
+      if (valid && nru_touch_i[thread].allowed != '1 &&
           (bits & nru_touch_i[thread].allowed) == nru_touch_i[thread].allowed) begin
         partitioned_reset = 1'b1;
       end
