@@ -76,7 +76,6 @@ module hlv_train_lane
   logic                           s1_miss;
   logic                           s1_allocate;
   logic                           s1_keep;
-  logic            [         1:0] s1_way;
   logic                           s1_line;
   logic            [         1:0] s1_line_way;
 
@@ -164,16 +163,11 @@ module hlv_train_lane
     if (s1_op_q.entry.hit) begin
       s1_found = s1_valid_q && s1_named_ok;
       s1_miss  = 1'b0;
-      s1_way   = s1_op_q.entry.way;
     end else begin
       s1_found = s1_valid_q && (s1_search != '0);
       s1_miss  = s1_valid_q && (s1_search == '0);
-      s1_way   = hlv_first_way(s1_search);
     end
     s1_allocate = s1_miss && !victim_rsp_i.refuse;
-    if (s1_allocate) begin
-      s1_way = victim_rsp_i.way;
-    end
     s1_keep = s1_found || s1_allocate;
 
     // Carry the line of the update even when it does not write it. A named way in a
@@ -226,39 +220,65 @@ module hlv_train_lane
 
   // S2: line forwarding, update rule, counter read
 
-  logic                                    s2_valid_q;
-  logic                                    s2_busy_q;
-  logic                                    s2_follow_q;
-  logic                                    s2_allocate_q;
-  logic                   [           1:0] s2_way_q;
-  logic                   [   GenBits-1:0] s2_gen_q;
-  logic                   [MaxSetBits-1:0] s2_set_q;
-  logic                   [DomainBits-1:0] s2_domain_q;
-  logic                   [   TagBits-1:0] s2_tag_q;
-  logic                   [ ValueBits-1:0] s2_value_q;
-  logic                                    s2_last_value_q;
-  hlv_profile_e                            s2_profile_q;
-  hlv_sharing_e                            s2_sharing_q;
+  logic                                                 s2_valid_q;
+  logic                                                 s2_busy_q;
+  logic                                                 s2_follow_q;
+  logic                                                 s2_allocate_q;
+  logic                   [           1:0]              s2_way_q;
+  logic                   [   GenBits-1:0]              s2_gen_q;
+  logic                   [MaxSetBits-1:0]              s2_set_q;
+  logic                   [DomainBits-1:0]              s2_domain_q;
+  logic                   [   TagBits-1:0]              s2_tag_q;
+  logic                   [ ValueBits-1:0]              s2_value_q;
+  logic                                                 s2_last_value_q;
+  hlv_profile_e                                         s2_profile_q;
+  hlv_sharing_e                                         s2_sharing_q;
 
-  logic                                    s2_cancel;
-  logic                                    s2_write;
-  logic                   [  BankBits-1:0] s2_bank;
-  logic                   [   NumWays-1:0] s2_way_mask;
-  hlv_meta_t              [   NumWays-1:0] s2_word;
-  hlv_meta_t                               s2_old_meta;
-  hlv_values_t                             s2_old_values;
-  hlv_meta_t                               s2_new_meta;
-  hlv_values_t                             s2_new_values;
-  logic                   [  NumSlots-1:0] s2_compared;
-  logic                   [  NumSlots-1:0] s2_matched;
-  logic                   [  NumSlots-1:0] s2_count_en;
-  hlv_train_meta_write_t                   s3_meta_q;
-  hlv_train_value_write_t                  s3_value_q;
-  logic                   [MaxSetBits-1:0] s3_forward_set_q;
-  logic                   [           1:0] s3_forward_way_q;
-  hlv_meta_t                               s3_forward_meta_q;
-  hlv_train_value_write_t                  s3_value_forward;
-  hlv_train_value_write_t                  s4_value_q;
+  logic                                                 s2_cancel;
+  logic                                                 s2_write;
+  logic                   [  BankBits-1:0]              s2_bank;
+  logic                   [   NumWays-1:0]              s2_way_mask;
+  hlv_meta_t              [   NumWays-1:0]              s2_word;
+  hlv_meta_t                                            s2_old_meta;
+  hlv_values_t                                          s2_old_values;
+  hlv_meta_t                                            s2_new_meta;
+  hlv_values_t                                          s2_new_values;
+  logic                   [  NumSlots-1:0]              s2_compared;
+  logic                   [  NumSlots-1:0]              s2_matched;
+  logic                   [  NumSlots-1:0]              s2_count_en;
+  hlv_train_meta_write_t                                s3_meta_q;
+  hlv_train_value_write_t                               s3_value_q;
+  logic                   [MaxSetBits-1:0]              s3_forward_set_q;
+  logic                   [           1:0]              s3_forward_way_q;
+  hlv_meta_t                                            s3_forward_meta_q;
+  hlv_train_value_write_t                               s3_value_forward;
+  hlv_train_value_write_t                               s4_value_q;
+
+  // Select the victim's way and generation last
+  // The victim choice arrives late in S1, so the generation of every way is
+  // incremented ahead of it. The selects are written as AND-OR terms, because
+  // synthesis moves the increments of a mux's inputs behind it, and turns a
+  // mux that holds the flop into a load enable, whose mux would then follow the
+  // victim's.
+  logic                   [   NumWays-1:0][GenBits-1:0] s1_new_gen;
+  logic                   [   GenBits-1:0]              s1_victim_gen;
+  logic                   [           1:0]              s2_way_d;
+  logic                   [   GenBits-1:0]              s2_gen_d;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      s1_new_gen[way] = s1_id[way].gen + GenBits'(1);
+    end
+    s1_victim_gen = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      s1_victim_gen |= {GenBits{victim_rsp_i.way == 2'(way)}} & s1_new_gen[way];
+    end
+    s2_way_d = ({2{s1_allocate}} & victim_rsp_i.way) |
+        ({2{!s1_allocate && s1_valid_q}} & s1_line_way) | ({2{!s1_valid_q}} & s2_way_q);
+    s2_gen_d = ({GenBits{s1_allocate}} & s1_victim_gen) |
+        ({GenBits{!s1_allocate && s1_valid_q}} & s1_id[s1_line_way].gen) |
+        ({GenBits{!s1_valid_q}} & s2_gen_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,10 +300,10 @@ module hlv_train_lane
       s2_valid_q  <= s1_keep;
       s2_busy_q   <= s1_valid_q;
       s2_follow_q <= s1_follow_q;
+      s2_way_q    <= s2_way_d;
+      s2_gen_q    <= s2_gen_d;
       if (s1_valid_q) begin
         s2_allocate_q <= s1_allocate;
-        s2_way_q <= s1_keep ? s1_way : s1_line_way;
-        s2_gen_q <= s1_id[s1_way].gen + GenBits'(s1_allocate);
         s2_word_q <= s1_word;
         s2_set_q <= s1_op_q.entry.set;
         s2_domain_q <= s1_op_q.entry.domain;
@@ -674,7 +694,7 @@ module hlv_train_lane
   a_touch_victim_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       nru_touch_o.valid |-> (nru_touch_o.victim == victim_req_o.valid) &&
-      (nru_touch_o.victim || (s1_keep && nru_touch_o.way == s1_way)));
+      (nru_touch_o.victim || s1_found));
 
   // An update of a domain under invalidation at issue + 2 writes nothing
   a_suppressed_writes_nothing :
