@@ -578,8 +578,8 @@ of L8 was reviewed the same way, by cases worked through small netlists,
 which found L9 to L11. The layouts against the fixed model found L12 and
 L13. The fix of L13, hold times placed from the fast-corner margins of the
 synthesized block, was reviewed the same way before any unit was laid out
-against it, and the review found L14 to L21. ``make budget`` and ``make pnr``
-are the runs that cover them.
+against it, and the review found L14 to L21. The first layouts against it
+found L22. ``make budget`` and ``make pnr`` are the runs that cover them.
 
 .. list-table:: Findings of the unit timing model
    :header-rows: 1
@@ -817,3 +817,15 @@ are the runs that cover them.
        slack is not checked, and a driver that cannot pad fails hold in
        ``make pnr``.
      - ``make pnr``
+   * - L22
+     - The fix of L16 gives every bit driven through logic outside the units
+       100 ps, which undoes the fix of L12 for them. ``hlv_train_walk`` takes
+       ``issue_i`` through the issue logic of ``hlv_train`` at 2,409 ps, and
+       it missed BC hold by 55.8 ps on ``s1_valid_q``, with no setup slack
+       left for the chain.
+     - Serious
+     - Where only unit outputs drive that logic and the receiver lacks the
+       setup slack for the chain, or is ``hlv_table``, those outputs hold
+       until the receiver's paths no longer need the bit, and the receiver
+       takes it to change 20 ps before the earliest of them.
+     - ``make budget``, ``make pnr`` (``hlv_train_walk``)

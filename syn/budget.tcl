@@ -713,41 +713,61 @@ dict for {group members} $group_keys {
   dict set group_hold $group [list $hold $side $into_table]
 }
 
-# Hold the unit outputs behind logic into hlv_table for the table
-# A table input that only unit flops drive through logic outside the units,
-# the table write selection, is held by the unit outputs before that logic
-# until its macro pins no longer need it. The logic is not credited with any
-# delay, so the table takes the input to change 20 ps before the earliest of
-# those outputs.
+# Hold the unit outputs behind logic outside the units for their receiver
+# A unit input driven through logic outside the units (the table write
+# selection, the walk issue) keeps 100 ps and pads, unless it is a table input
+# that only unit flops drive, or a block input reaches it only through units
+# and its setup slack cannot take the delay chain. Then the unit outputs
+# before that logic hold until its paths no longer need it. The logic is not
+# credited with any delay, so the receiver takes the input to change 20 ps
+# before the earliest of those outputs.
 set glue_sources [dict create]
-dict for {name held} [dict get $unit_held hlv_table] {
-  set key [dict get $unit_key hlv_table $name]
-  set group [root $key]
-  if {!$held || [dict get $key_direct $key] || ![dict exists $hold_data $key] ||
-      [lindex [dict get $hold_data $key] 1] eq "none"} {
-    continue
-  }
-  lassign [dict get $hold_data $key] arrival slack
-  set need [expr {int(round($arrival - $slack + $hold_spread))}]
-  array unset visited
-  array set visited {}
-  set sources {}
-  foreach net [get_nets -quiet -of_objects [get_pins $key]] {
-    lappend sources {*}[net_sources $net visited]
-  }
-  if {[llength $sources] == 0} {
-    puts "budget: FAIL no unit output drives hlv_table $name"
-    exit 1
-  }
-  dict set glue_sources $group $sources
-  foreach source $sources {
-    set source_group [root [dict get $unit_key {*}$source]]
-    if {![dict exists $group_hold $source_group]} {
-      puts "budget: FAIL no hold slack at BC for [join $source]"
+dict for {unit names} $unit_held {
+  dict for {name held} $names {
+    if {[dict get $unit_direction $unit $name] ne "input"} {
+      continue
+    }
+    set key [dict get $unit_key $unit $name]
+    set group [root $key]
+    if {[dict get $key_direct $key] || ![dict exists $hold_data $key] ||
+        [lindex [dict get $hold_data $key] 1] eq "none"} {
+      continue
+    }
+    lassign [dict get $hold_data $key] arrival slack
+    set required [expr {$arrival - $slack}]
+    set room [expr {[dict exists $key_room $key] ? [dict get $key_room $key] : 1e30}]
+    if {$unit eq "hlv_table" ? !$held :
+        ($held || $required <= $boundary_hold ||
+         $room >= $hold_padding_ratio * ($required - $boundary_hold))} {
+      continue
+    }
+    set driver [lindex [net_ends [get_pins $key]] 0]
+    array unset visited
+    array set visited {}
+    if {$driver eq "" || [glue_from_block $driver visited]} {
+      continue
+    }
+    array unset visited
+    array set visited {}
+    set sources {}
+    foreach net [get_nets -quiet -of_objects [get_pins $key]] {
+      lappend sources {*}[net_sources $net visited]
+    }
+    if {[llength $sources] == 0} {
+      puts "budget: FAIL no unit output drives $unit $name"
       exit 1
     }
-    lassign [dict get $group_hold $source_group] hold side
-    dict set group_hold $source_group [list [expr {max($hold, $need, $unit_hold_out)}] driver 1]
+    set need [expr {int(round($required + $hold_spread))}]
+    dict set glue_sources $group $sources
+    foreach source $sources {
+      set source_group [root [dict get $unit_key {*}$source]]
+      if {![dict exists $group_hold $source_group]} {
+        puts "budget: FAIL no hold slack at BC for [join $source]"
+        exit 1
+      }
+      lassign [dict get $group_hold $source_group] hold side
+      dict set group_hold $source_group [list [expr {max($hold, $need, $unit_hold_out)}] driver 1]
+    }
   }
 }
 dict for {group sources} $glue_sources {
@@ -757,7 +777,7 @@ dict for {group sources} $glue_sources {
   }
   dict set group_hold $group [list $hold driver 1]
 }
-puts "budget: [dict size $glue_sources] inputs of hlv_table held by the unit outputs before logic outside the units"
+puts "budget: [dict size $glue_sources] unit inputs held by the unit outputs before logic outside the units"
 
 set unit_hold [dict create]
 set padding [dict create none 0 driver 0 receiver 0]

@@ -19514,7 +19514,6 @@ hlv_unit_input hlv_conf conf_req_i[135]
 hlv_unit_input hlv_conf conf_req_i[136]
 hlv_unit_output hlv_conf conf_slot_o
 hlv_unit_input hlv_conf counter_rd_data_i
-hlv_unit_output hlv_ctx init_busy_o
 hlv_unit_input hlv_ctx lookup_event_i
 hlv_unit_output hlv_ctx mode_o
 hlv_unit_input hlv_ctx occupancy_i
@@ -19535,7 +19534,78 @@ hlv_unit_input hlv_ctx train_event_i[11]
 hlv_unit_input hlv_ctx train_event_i[12]
 hlv_unit_input hlv_ctx train_event_i[13]
 hlv_unit_input hlv_ctx walk_busy_i
-hlv_unit_output hlv_ctx walk_req_o
+hlv_unit_output hlv_ctx walk_req_o[0]
+hlv_unit_output hlv_ctx walk_req_o[1]
+hlv_unit_output hlv_ctx walk_req_o[2]
+hlv_unit_output hlv_ctx walk_req_o[3]
+hlv_unit_output hlv_ctx walk_req_o[4]
+hlv_unit_output hlv_ctx walk_req_o[5]
+hlv_unit_output hlv_ctx walk_req_o[6]
+hlv_unit_output hlv_ctx walk_req_o[7]
+hlv_unit_output hlv_ctx walk_req_o[8]
+hlv_unit_output hlv_ctx walk_req_o[9]
+hlv_unit_output hlv_ctx walk_req_o[10]
+hlv_unit_output hlv_ctx walk_req_o[11]
+hlv_unit_output hlv_ctx walk_req_o[12]
+hlv_unit_output hlv_ctx walk_req_o[13]
+hlv_unit_output hlv_ctx walk_req_o[14]
+hlv_unit_output hlv_ctx walk_req_o[15]
+hlv_unit_output hlv_ctx walk_req_o[16]
+hlv_unit_output hlv_ctx walk_req_o[17]
+hlv_unit_output hlv_ctx walk_req_o[18]
+hlv_unit_output hlv_ctx walk_req_o[19]
+hlv_unit_output hlv_ctx walk_req_o[20]
+hlv_unit_output hlv_ctx walk_req_o[21]
+hlv_unit_output hlv_ctx walk_req_o[22]
+hlv_unit_output hlv_ctx walk_req_o[23]
+hlv_unit_output hlv_ctx walk_req_o[24]
+hlv_unit_output hlv_ctx walk_req_o[25]
+hlv_unit_output hlv_ctx walk_req_o[26]
+hlv_unit_output hlv_ctx walk_req_o[27]
+hlv_unit_output hlv_ctx walk_req_o[28]
+hlv_unit_output hlv_ctx walk_req_o[29]
+hlv_unit_output hlv_ctx walk_req_o[30]
+hlv_unit_output hlv_ctx walk_req_o[31]
+hlv_unit_output hlv_ctx walk_req_o[32]
+hlv_unit_output hlv_ctx walk_req_o[33]
+hlv_unit_output hlv_ctx walk_req_o[34]
+hlv_unit_output hlv_ctx walk_req_o[35]
+hlv_unit_output hlv_ctx walk_req_o[36]
+hlv_unit_output hlv_ctx walk_req_o[37]
+hlv_unit_output hlv_ctx walk_req_o[38]
+hlv_unit_output hlv_ctx walk_req_o[39]
+hlv_unit_output hlv_ctx walk_req_o[40]
+hlv_unit_output hlv_ctx walk_req_o[41]
+hlv_unit_output hlv_ctx walk_req_o[42]
+hlv_unit_output hlv_ctx walk_req_o[43]
+hlv_unit_output hlv_ctx walk_req_o[44]
+hlv_unit_output hlv_ctx walk_req_o[45]
+hlv_unit_output hlv_ctx walk_req_o[46]
+hlv_unit_output hlv_ctx walk_req_o[47]
+hlv_unit_output hlv_ctx walk_req_o[48]
+hlv_unit_output hlv_ctx walk_req_o[49]
+hlv_unit_output hlv_ctx walk_req_o[50]
+hlv_unit_output hlv_ctx walk_req_o[51]
+hlv_unit_output hlv_ctx walk_req_o[52]
+hlv_unit_output hlv_ctx walk_req_o[53]
+hlv_unit_output hlv_ctx walk_req_o[54]
+hlv_unit_output hlv_ctx walk_req_o[55]
+hlv_unit_output hlv_ctx walk_req_o[56]
+hlv_unit_output hlv_ctx walk_req_o[57]
+hlv_unit_output hlv_ctx walk_req_o[58]
+hlv_unit_output hlv_ctx walk_req_o[59]
+hlv_unit_output hlv_ctx walk_req_o[60]
+hlv_unit_output hlv_ctx walk_req_o[61]
+hlv_unit_output hlv_ctx walk_req_o[62]
+hlv_unit_output hlv_ctx walk_req_o[63]
+hlv_unit_output hlv_ctx walk_req_o[64]
+hlv_unit_output hlv_ctx walk_req_o[65]
+hlv_unit_output hlv_ctx walk_req_o[66]
+hlv_unit_output hlv_ctx walk_req_o[67]
+hlv_unit_output hlv_ctx walk_req_o[68]
+hlv_unit_output hlv_ctx walk_req_o[69]
+hlv_unit_output hlv_ctx walk_req_o[70]
+hlv_unit_output hlv_ctx walk_req_o[71]
 hlv_unit_input hlv_lookup conf_predict_i
 hlv_unit_output hlv_lookup conf_req_o[0]
 hlv_unit_output hlv_lookup conf_req_o[1]
@@ -19675,8 +19745,94 @@ hlv_unit_output hlv_lookup conf_req_o[136]
 hlv_unit_input hlv_lookup conf_slot_i
 hlv_unit_input hlv_lookup flags_i
 hlv_unit_output hlv_lookup flags_set_o
-hlv_unit_input hlv_lookup init_busy_i
-hlv_unit_input hlv_lookup lane_req_i
+hlv_unit_input hlv_lookup lane_req_i[0]
+hlv_unit_input hlv_lookup lane_req_i[1]
+hlv_unit_input hlv_lookup lane_req_i[2]
+hlv_unit_input hlv_lookup lane_req_i[3]
+hlv_unit_input hlv_lookup lane_req_i[4]
+hlv_unit_input hlv_lookup lane_req_i[5]
+hlv_unit_input hlv_lookup lane_req_i[6]
+hlv_unit_input hlv_lookup lane_req_i[7]
+hlv_unit_input hlv_lookup lane_req_i[8]
+hlv_unit_input hlv_lookup lane_req_i[9]
+hlv_unit_input hlv_lookup lane_req_i[10]
+hlv_unit_input hlv_lookup lane_req_i[11]
+hlv_unit_input hlv_lookup lane_req_i[12]
+hlv_unit_input hlv_lookup lane_req_i[13]
+hlv_unit_input hlv_lookup lane_req_i[14]
+hlv_unit_input hlv_lookup lane_req_i[15]
+hlv_unit_input hlv_lookup lane_req_i[16]
+hlv_unit_input hlv_lookup lane_req_i[17]
+hlv_unit_input hlv_lookup lane_req_i[18]
+hlv_unit_input hlv_lookup lane_req_i[19]
+hlv_unit_input hlv_lookup lane_req_i[20]
+hlv_unit_input hlv_lookup lane_req_i[21]
+hlv_unit_input hlv_lookup lane_req_i[22]
+hlv_unit_input hlv_lookup lane_req_i[23]
+hlv_unit_input hlv_lookup lane_req_i[24]
+hlv_unit_input hlv_lookup lane_req_i[25]
+hlv_unit_input hlv_lookup lane_req_i[26]
+hlv_unit_input hlv_lookup lane_req_i[27]
+hlv_unit_input hlv_lookup lane_req_i[28]
+hlv_unit_input hlv_lookup lane_req_i[30]
+hlv_unit_input hlv_lookup lane_req_i[31]
+hlv_unit_input hlv_lookup lane_req_i[32]
+hlv_unit_input hlv_lookup lane_req_i[33]
+hlv_unit_input hlv_lookup lane_req_i[34]
+hlv_unit_input hlv_lookup lane_req_i[35]
+hlv_unit_input hlv_lookup lane_req_i[36]
+hlv_unit_input hlv_lookup lane_req_i[37]
+hlv_unit_input hlv_lookup lane_req_i[38]
+hlv_unit_input hlv_lookup lane_req_i[39]
+hlv_unit_input hlv_lookup lane_req_i[40]
+hlv_unit_input hlv_lookup lane_req_i[41]
+hlv_unit_input hlv_lookup lane_req_i[42]
+hlv_unit_input hlv_lookup lane_req_i[43]
+hlv_unit_input hlv_lookup lane_req_i[44]
+hlv_unit_input hlv_lookup lane_req_i[45]
+hlv_unit_input hlv_lookup lane_req_i[46]
+hlv_unit_input hlv_lookup lane_req_i[47]
+hlv_unit_input hlv_lookup lane_req_i[48]
+hlv_unit_input hlv_lookup lane_req_i[49]
+hlv_unit_input hlv_lookup lane_req_i[50]
+hlv_unit_input hlv_lookup lane_req_i[51]
+hlv_unit_input hlv_lookup lane_req_i[52]
+hlv_unit_input hlv_lookup lane_req_i[53]
+hlv_unit_input hlv_lookup lane_req_i[54]
+hlv_unit_input hlv_lookup lane_req_i[55]
+hlv_unit_input hlv_lookup lane_req_i[56]
+hlv_unit_input hlv_lookup lane_req_i[57]
+hlv_unit_input hlv_lookup lane_req_i[58]
+hlv_unit_input hlv_lookup lane_req_i[60]
+hlv_unit_input hlv_lookup lane_req_i[61]
+hlv_unit_input hlv_lookup lane_req_i[62]
+hlv_unit_input hlv_lookup lane_req_i[63]
+hlv_unit_input hlv_lookup lane_req_i[64]
+hlv_unit_input hlv_lookup lane_req_i[65]
+hlv_unit_input hlv_lookup lane_req_i[66]
+hlv_unit_input hlv_lookup lane_req_i[67]
+hlv_unit_input hlv_lookup lane_req_i[68]
+hlv_unit_input hlv_lookup lane_req_i[69]
+hlv_unit_input hlv_lookup lane_req_i[70]
+hlv_unit_input hlv_lookup lane_req_i[71]
+hlv_unit_input hlv_lookup lane_req_i[72]
+hlv_unit_input hlv_lookup lane_req_i[73]
+hlv_unit_input hlv_lookup lane_req_i[74]
+hlv_unit_input hlv_lookup lane_req_i[75]
+hlv_unit_input hlv_lookup lane_req_i[76]
+hlv_unit_input hlv_lookup lane_req_i[77]
+hlv_unit_input hlv_lookup lane_req_i[78]
+hlv_unit_input hlv_lookup lane_req_i[79]
+hlv_unit_input hlv_lookup lane_req_i[80]
+hlv_unit_input hlv_lookup lane_req_i[81]
+hlv_unit_input hlv_lookup lane_req_i[82]
+hlv_unit_input hlv_lookup lane_req_i[83]
+hlv_unit_input hlv_lookup lane_req_i[84]
+hlv_unit_input hlv_lookup lane_req_i[85]
+hlv_unit_input hlv_lookup lane_req_i[86]
+hlv_unit_input hlv_lookup lane_req_i[87]
+hlv_unit_input hlv_lookup lane_req_i[88]
+hlv_unit_input hlv_lookup lane_req_i[89]
 hlv_unit_output hlv_lookup lane_ride_o[2]
 hlv_unit_input hlv_lookup lane_value_read_i
 hlv_unit_input hlv_lookup line_meta_en_i
@@ -22171,8 +22327,6 @@ hlv_unit_input hlv_train_lane victim_rsp_i
 hlv_unit_output hlv_train_lane written_o
 hlv_unit_output hlv_train_queue drop_suppressed_o
 hlv_unit_output hlv_train_queue head_o
-hlv_unit_input hlv_train_queue init_busy_i
-hlv_unit_output hlv_train_queue request_o
 hlv_unit_input hlv_train_queue suppress_i
 hlv_unit_output hlv_train_queue urgent_o
 hlv_unit_output hlv_train_walk busy_o
@@ -22184,7 +22338,78 @@ hlv_unit_output hlv_train_walk line_change_o
 hlv_unit_input hlv_train_walk meta_rd_data_i
 hlv_unit_input hlv_train_walk pending_i
 hlv_unit_output hlv_train_walk pending_o
-hlv_unit_input hlv_train_walk walk_i
+hlv_unit_input hlv_train_walk walk_i[0]
+hlv_unit_input hlv_train_walk walk_i[1]
+hlv_unit_input hlv_train_walk walk_i[2]
+hlv_unit_input hlv_train_walk walk_i[3]
+hlv_unit_input hlv_train_walk walk_i[4]
+hlv_unit_input hlv_train_walk walk_i[5]
+hlv_unit_input hlv_train_walk walk_i[6]
+hlv_unit_input hlv_train_walk walk_i[7]
+hlv_unit_input hlv_train_walk walk_i[8]
+hlv_unit_input hlv_train_walk walk_i[9]
+hlv_unit_input hlv_train_walk walk_i[10]
+hlv_unit_input hlv_train_walk walk_i[11]
+hlv_unit_input hlv_train_walk walk_i[12]
+hlv_unit_input hlv_train_walk walk_i[13]
+hlv_unit_input hlv_train_walk walk_i[14]
+hlv_unit_input hlv_train_walk walk_i[15]
+hlv_unit_input hlv_train_walk walk_i[16]
+hlv_unit_input hlv_train_walk walk_i[17]
+hlv_unit_input hlv_train_walk walk_i[18]
+hlv_unit_input hlv_train_walk walk_i[19]
+hlv_unit_input hlv_train_walk walk_i[20]
+hlv_unit_input hlv_train_walk walk_i[21]
+hlv_unit_input hlv_train_walk walk_i[22]
+hlv_unit_input hlv_train_walk walk_i[23]
+hlv_unit_input hlv_train_walk walk_i[24]
+hlv_unit_input hlv_train_walk walk_i[25]
+hlv_unit_input hlv_train_walk walk_i[26]
+hlv_unit_input hlv_train_walk walk_i[27]
+hlv_unit_input hlv_train_walk walk_i[28]
+hlv_unit_input hlv_train_walk walk_i[29]
+hlv_unit_input hlv_train_walk walk_i[30]
+hlv_unit_input hlv_train_walk walk_i[31]
+hlv_unit_input hlv_train_walk walk_i[32]
+hlv_unit_input hlv_train_walk walk_i[33]
+hlv_unit_input hlv_train_walk walk_i[34]
+hlv_unit_input hlv_train_walk walk_i[35]
+hlv_unit_input hlv_train_walk walk_i[36]
+hlv_unit_input hlv_train_walk walk_i[37]
+hlv_unit_input hlv_train_walk walk_i[38]
+hlv_unit_input hlv_train_walk walk_i[39]
+hlv_unit_input hlv_train_walk walk_i[40]
+hlv_unit_input hlv_train_walk walk_i[41]
+hlv_unit_input hlv_train_walk walk_i[42]
+hlv_unit_input hlv_train_walk walk_i[43]
+hlv_unit_input hlv_train_walk walk_i[44]
+hlv_unit_input hlv_train_walk walk_i[45]
+hlv_unit_input hlv_train_walk walk_i[46]
+hlv_unit_input hlv_train_walk walk_i[47]
+hlv_unit_input hlv_train_walk walk_i[48]
+hlv_unit_input hlv_train_walk walk_i[49]
+hlv_unit_input hlv_train_walk walk_i[50]
+hlv_unit_input hlv_train_walk walk_i[51]
+hlv_unit_input hlv_train_walk walk_i[52]
+hlv_unit_input hlv_train_walk walk_i[53]
+hlv_unit_input hlv_train_walk walk_i[54]
+hlv_unit_input hlv_train_walk walk_i[55]
+hlv_unit_input hlv_train_walk walk_i[56]
+hlv_unit_input hlv_train_walk walk_i[57]
+hlv_unit_input hlv_train_walk walk_i[58]
+hlv_unit_input hlv_train_walk walk_i[59]
+hlv_unit_input hlv_train_walk walk_i[60]
+hlv_unit_input hlv_train_walk walk_i[61]
+hlv_unit_input hlv_train_walk walk_i[62]
+hlv_unit_input hlv_train_walk walk_i[63]
+hlv_unit_input hlv_train_walk walk_i[64]
+hlv_unit_input hlv_train_walk walk_i[65]
+hlv_unit_input hlv_train_walk walk_i[66]
+hlv_unit_input hlv_train_walk walk_i[67]
+hlv_unit_input hlv_train_walk walk_i[68]
+hlv_unit_input hlv_train_walk walk_i[69]
+hlv_unit_input hlv_train_walk walk_i[70]
+hlv_unit_input hlv_train_walk walk_i[71]
 hlv_unit_output hlv_validate mispredict_o
 hlv_unit_input hlv_vpq alloc_i[14]
 hlv_unit_input hlv_vpq alloc_i[15]
@@ -22843,6 +23068,7 @@ hlv_hold hlv_ctx commit_event_i[8] 262
 hlv_hold hlv_ctx commit_event_i[9] 157
 hlv_hold hlv_ctx commit_event_i[10] 114
 hlv_hold hlv_ctx commit_event_i[11] 145
+hlv_hold hlv_ctx init_busy_o 290
 hlv_hold hlv_ctx init_counter_o 309
 hlv_hold hlv_ctx init_meta_o 323
 hlv_hold hlv_ctx init_row_o[0] 323
@@ -22865,7 +23091,8 @@ hlv_hold hlv_ctx train_event_i[6] 247
 hlv_hold hlv_ctx train_event_i[7] 260
 hlv_hold hlv_ctx train_event_i[14] 247
 hlv_hold hlv_ctx train_event_i[15] 260
-hlv_hold hlv_ctx walk_issue_i 100
+hlv_hold hlv_ctx walk_issue_i 290
+hlv_hold hlv_ctx walk_req_o 290
 hlv_hold hlv_ctx wb_error_event_i[0] 110
 hlv_hold hlv_ctx wb_error_event_i[1] 233
 hlv_hold hlv_ctx wb_error_event_i[2] 110
@@ -22876,7 +23103,11 @@ hlv_hold hlv_lookup conf_req_o[45] 313
 hlv_hold hlv_lookup conf_req_o[91] 317
 hlv_hold hlv_lookup conf_req_o[137] 299
 hlv_hold hlv_lookup flush_req_i 100
-hlv_hold hlv_lookup lane_grant_o 100
+hlv_hold hlv_lookup init_busy_i 290
+hlv_hold hlv_lookup lane_grant_o[0] 100
+hlv_hold hlv_lookup lane_grant_o[1] 290
+hlv_hold hlv_lookup lane_grant_o[2] 290
+hlv_hold hlv_lookup lane_req_i 290
 hlv_hold hlv_lookup lane_ride_o 312
 hlv_hold hlv_lookup line_write_i 380
 hlv_hold hlv_lookup lookup_req_i 100
@@ -24649,7 +24880,7 @@ hlv_hold hlv_train_lane counter_write_o[188] 318
 hlv_hold hlv_train_lane counter_write_o[189] 318
 hlv_hold hlv_train_lane counter_write_o[190] 318
 hlv_hold hlv_train_lane counter_write_o[191] 337
-hlv_hold hlv_train_lane issue_i 100
+hlv_hold hlv_train_lane issue_i 290
 hlv_hold hlv_train_lane landing_meta_o[0] 352
 hlv_hold hlv_train_lane landing_meta_o[1] 352
 hlv_hold hlv_train_lane landing_meta_o[2] 352
@@ -24909,7 +25140,8 @@ hlv_hold hlv_train_lane table_row_o 380
 hlv_hold hlv_train_lane table_way_o 380
 hlv_hold hlv_train_queue drop_full_o[0] 247
 hlv_hold hlv_train_queue drop_full_o[1] 260
-hlv_hold hlv_train_queue issue_i 100
+hlv_hold hlv_train_queue init_busy_i 290
+hlv_hold hlv_train_queue issue_i 290
 hlv_hold hlv_train_queue push_i[0] 252
 hlv_hold hlv_train_queue push_i[1] 252
 hlv_hold hlv_train_queue push_i[2] 252
@@ -25104,7 +25336,9 @@ hlv_hold hlv_train_queue push_i[190] 208
 hlv_hold hlv_train_queue push_i[191] 207
 hlv_hold hlv_train_queue push_i[192] 111
 hlv_hold hlv_train_queue push_i[193] 175
-hlv_hold hlv_train_walk issue_i 100
+hlv_hold hlv_train_queue request_o 290
+hlv_hold hlv_train_walk issue_i 290
+hlv_hold hlv_train_walk walk_i 290
 hlv_hold hlv_validate flush_req_i 100
 hlv_hold hlv_validate view_i[0] 177
 hlv_hold hlv_validate view_i[1] 172

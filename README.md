@@ -442,11 +442,15 @@ hold with. Where *a* - *r* is 20 ps or more, *h* lies halfway between
 *r* + 20 and *a*, and neither side needs to pad. Otherwise the receiver pads,
 with *h* = *a*, unless its setup slack on the bit is too small for the delay
 chain (at the slow corner a chain takes about 350/170 of its fast-corner
-delay), and then the driver pads, with *h* = *r* + 20. A bit that a block
-input or logic outside the units drives into a unit keeps 100 ps, so its
-receiver pads. Every bit into `hlv_table` is held by its driver until
-*r* + 20, because the table's inputs run straight to macro pins across its
-array, and its macros clock at 310 ps and keep their inputs for 50 ps.
+delay), and then the driver pads, with *h* = *r* + 20. Every bit into
+`hlv_table` is held by its driver until *r* + 20, because the table's inputs
+run straight to macro pins across its array, and its macros clock at 310 ps
+and keep their inputs for 50 ps. A bit that a block input or logic outside
+the units drives into a unit keeps 100 ps, so its receiver pads, except
+where only unit outputs drive that logic and the receiver lacks the setup
+slack (or is `hlv_table`). Then those unit outputs hold until *r* + 20, and
+the receiver takes the bit to change 20 ps before the earliest of them,
+because the logic outside the units is credited with no delay.
 
 `make budget` places *t* for every unit port bit. It synthesizes each block
 at its layout configuration with every module kept and times it with every
