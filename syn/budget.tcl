@@ -720,7 +720,8 @@ dict for {group members} $group_keys {
 # and its setup slack cannot take the delay chain. Then the unit outputs
 # before that logic hold until its paths no longer need it. The logic is not
 # credited with any delay, so the receiver takes the input to change 20 ps
-# before the earliest of those outputs.
+# before the earliest of those outputs. A constant output among them never
+# changes and is left out.
 set glue_sources [dict create]
 dict for {unit names} $unit_held {
   dict for {name held} $names {
@@ -758,13 +759,20 @@ dict for {unit names} $unit_held {
       exit 1
     }
     set need [expr {int(round($required + $hold_spread))}]
+    set timed {}
+    foreach source $sources {
+      if {[dict exists $group_hold [root [dict get $unit_key {*}$source]]]} {
+        lappend timed $source
+      }
+    }
+    if {[llength $timed] == 0} {
+      puts "budget: FAIL no timed unit output drives $unit $name"
+      exit 1
+    }
+    set sources $timed
     dict set glue_sources $group $sources
     foreach source $sources {
       set source_group [root [dict get $unit_key {*}$source]]
-      if {![dict exists $group_hold $source_group]} {
-        puts "budget: FAIL no hold slack at BC for [join $source]"
-        exit 1
-      }
       lassign [dict get $group_hold $source_group] hold side
       dict set group_hold $source_group [list [expr {max($hold, $need, $unit_hold_out)}] driver 1]
     }

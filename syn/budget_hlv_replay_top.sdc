@@ -2611,8 +2611,8 @@ hlv_unit_input hlv_replay_window vector_i[61]
 hlv_unit_input hlv_replay_window vector_i[62]
 hlv_unit_input hlv_replay_window vector_i[63]
 # Hold times of the unit port bits that a block input reaches, in ps
-hlv_hold hlv_replay_ctx errors_i 100
-hlv_hold hlv_replay_ctx events_i 100
+hlv_hold hlv_replay_ctx errors_i 290
+hlv_hold hlv_replay_ctx events_i 290
 hlv_hold hlv_replay_ctx paddr_i 100
 hlv_hold hlv_replay_ctx penable_i 100
 hlv_hold hlv_replay_ctx pprot_i 100
@@ -2721,7 +2721,7 @@ hlv_hold hlv_replay_rename vector_o[53] 269
 hlv_hold hlv_replay_rename vector_o[54] 269
 hlv_hold hlv_replay_rename vector_o[55] 271
 hlv_hold hlv_replay_select accept_o 124
-hlv_hold hlv_replay_select events_o 100
+hlv_hold hlv_replay_select events_o 290
 hlv_hold hlv_replay_select ready_i 100
 hlv_hold hlv_replay_token clear_o[0] 160
 hlv_hold hlv_replay_token clear_o[1] 170
@@ -2740,8 +2740,8 @@ hlv_hold hlv_replay_token clear_o[21] 249
 hlv_hold hlv_replay_token clear_o[22] 184
 hlv_hold hlv_replay_token clear_o[23] 187
 hlv_hold hlv_replay_token dispatch_i 100
-hlv_hold hlv_replay_token errors_o 100
-hlv_hold hlv_replay_token events_o 100
+hlv_hold hlv_replay_token errors_o 290
+hlv_hold hlv_replay_token events_o 290
 hlv_hold hlv_replay_token flush_i 100
 hlv_hold hlv_replay_token free_i[5] 202
 hlv_hold hlv_replay_token free_i[11] 215
@@ -2797,8 +2797,8 @@ hlv_hold hlv_replay_window clear_i[21] 249
 hlv_hold hlv_replay_window clear_i[22] 184
 hlv_hold hlv_replay_window clear_i[23] 187
 hlv_hold hlv_replay_window dispatch_i 100
-hlv_hold hlv_replay_window errors_o 100
-hlv_hold hlv_replay_window events_o 100
+hlv_hold hlv_replay_window errors_o 290
+hlv_hold hlv_replay_window events_o 290
 hlv_hold hlv_replay_window flush_i 100
 hlv_hold hlv_replay_window free_o[5] 202
 hlv_hold hlv_replay_window free_o[11] 215
