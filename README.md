@@ -246,7 +246,7 @@ defaults in `hlv_replay_pkg`, and its file list is `rtl/hlv_replay.f`.
 | Engine mutants caught | 30 of 30, at most 2 waived | 29 caught, M84 waived (see Known issues) | `make mutants` |
 | Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +97.4 ps, TNS 0 | `make synth` |
 | Standard cells and area, full size | | 524,630 cells, 61,351 um2 | `make synth` |
-| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: 2 of 5 pass (see Layout and Known issues) | `make pnr` |
+| Units laid out at `HlvReplayCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 5 | Miss: none checked against the current budgets but `hlv_replay_window`, which fails (see Layout and Known issues) | `make pnr` |
 | Netlist at `HlvReplayCfgLayout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 162 cycles, directed test passes | `make gls` |
 | Murphi protocol and pipeline models | pass, each under 5 minutes | pass, 79 s and 240 s | `make model` |
 
@@ -331,8 +331,8 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +64.6 ps, TNS 0 | `make synth` |
-| Cells (224 of them macros) and area, full size | | 305,029 cells, 89,118 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, before placement | 0 ps or more at 2.5 ns | +236.9 ps, TNS 0 | `make synth` |
+| Cells (224 of them macros) and area, full size | | 304,705 cells, 89,142 um2 | `make synth` |
 | Lookups, validations and trains per cycle, partitioned | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Lookups, validations and trains per cycle, shared | 3, 3, 2 | 3.00, 3.00, 2.00 | `make targets` |
 | Committed loads dropped from training, both modes, saturated commits, six traces | below 1% | 0.00% on all | `make targets` |
@@ -346,7 +346,7 @@ rebuilds them (it needs the packages gcc-riscv64-unknown-elf and qemu-user).
 | Formal tasks of both blocks (17 proofs and 10 cover tasks) | all pass | 27 of 27 | `make formal` |
 | Deliberate test bugs caught | 30 of 30, at most 2 waived | 30 caught, none waived | `make mutants` |
 | Netlist of `hlv_top_layout` in Icarus from X: control outputs after reset, directed test | all known, passes | 0 unknown in 764 cycles, 30 loads with 0 errors | `make gls` |
-| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 10 | Miss: 3 of 10 pass (see Layout and Known issues) | `make pnr` |
+| Units laid out at `HlvCfgLayout` with every net routed, no DRC violation and no negative slack at either corner against the unit budgets | all 10, both threads of the per-thread units | Miss: 5 of 12 layouts pass, `hlv_table` not laid out (see Layout and Known issues) | `make pnr` |
 
 `make test` runs the trace measurements of `make targets` as one of its
 suites, so every figure of `make targets` is also checked in CI. A miss
@@ -381,14 +381,14 @@ units it contains, are:
 
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
-| `hlv_lookup` with `hlv_lookup_arb` | 83,430 | 7,971 |
-| `hlv_vpq` | 68,308 | 10,508 |
-| `hlv_alloc` (line flops, NRU bits, victim choice) | 53,053 | 5,760 |
-| `hlv_train_lane` with its update and snoop, each of two | 24,994 and 24,931 | 2,744 and 2,734 |
-| `hlv_ctx_counters` | 11,627 | 1,662 |
-| `hlv_train_queue`, each of two | 8,446 and 8,397 | 1,341 and 1,336 |
-| `hlv_train_walk` with its two snoops | 10,906 | 1,034 |
-| `hlv_conf` | 6,727 | 755 |
+| `hlv_lookup` with `hlv_lookup_arb` | 83,682 | 7,992 |
+| `hlv_vpq` | 68,416 | 10,530 |
+| `hlv_alloc` (line flops, NRU bits, victim choice) | 52,325 | 5,739 |
+| `hlv_train_lane` with its update and snoop, each of two | 25,008 and 25,097 | 2,743 and 2,761 |
+| `hlv_ctx_counters` | 11,649 | 1,665 |
+| `hlv_train_queue`, each of two | 8,403 and 8,394 | 1,333 and 1,334 |
+| `hlv_train_walk` with its two snoops | 10,899 | 1,032 |
+| `hlv_conf` | 6,658 | 745 |
 
 ### Layout
 
@@ -487,26 +487,37 @@ within the 250 ps (310 ps in `hlv_table`) of the balanced tree at WC, and the
 reset recovery and
 removal paths are timed (`hlv_table` has no flops and no reset input).
 
-The tables give the last layout of each unit with `make pnr` before the
-current budgets and hold times, with the worst slack of each check in ps. No
-unit has been laid out again against the current budgets and hold times.
+The predictor's units were laid out with the flow steps of `make pnr`
+(`NUM_CORES` of 2 or 4, several units at once) and checked with
+`syn/pnr_check.sh` against the budgets and hold times of the current
+commit. The worst slack of each check is in ps. `hlv_validate` was laid
+out under the hold rule before the current one, and `hlv_ctx`,
+`hlv_train_walk` and both `hlv_train_queue` layouts against the budgets
+before the unit outputs ahead of logic outside the units were held, all of
+the same RTL. Their routed databases were then checked against the current
+budgets. Every other unit was laid out against the current budgets. `hlv_table` was
+not laid out to a detailed route. Its flow run to global routing against
+the current budgets gave +11.9 ps WC setup and +20.2 ps BC hold, which is
+no sign-off figure.
 
 | Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hlv_conf` | 7,821 | 850 | +68.1 | +17.9 | +68.1 | +24.3 | 0 | passes |
-| `hlv_train_queue` | 3,595 | 507 | +22.4 | +11.8 | +14.0 | +43.9 | 0 | passes |
-| `hlv_train_walk` | 1,804 | 194 | +87.5 | +16.1 | +178.6 | +1.5 | 0 | passes |
-| `hlv_validate` | 1,846 | 188 | +32.9 | +18.0 | +230.9 | -0.6 | 0 | fails hold |
-| `hlv_vpq` | 10,109 | 1,512 | -10.3 | +22.0 | +28.0 | +39.3 | 0 | fails setup and one port |
-| `hlv_ctx` | 14,965 | 1,976 | +12.9 | -41.5 | -10.3 | +9.4 | 0 | fails |
-| `hlv_alloc` | 4,792 | 539 | -21.4 | -38.6 | -56.0 | +24.1 | 0 | fails |
-| `hlv_train_lane` | 19,241 | 2,193 | -23.6 | +33.9 | +97.1 | +27.3 | 0 | fails setup |
-| `hlv_lookup` | | | -55.4 | -102.0 | | | | fails after global routing |
-| `hlv_table` (80 macros) | | | -0.4 | -314.8 | | | | fails after global routing |
+| `hlv_validate` | 2,959 | 300 | +8.1 | +84.5 | +205.2 | +2.5 | 0 | passes |
+| `hlv_ctx` | 15,286 | 2,017 | +22.1 | +39.5 | +118.7 | +4.8 | 0 | passes |
+| `hlv_alloc` | 4,704 | 521 | +11.4 | +31.8 | +89.6 | +17.1 | 0 | passes |
+| `hlv_train_walk` | 1,811 | 195 | +56.3 | +44.6 | +153.8 | +24.1 | 0 | passes |
+| `hlv_train_lane`, thread 0 | 19,686 | 2,250 | +20.7 | +37.9 | +95.3 | +8.7 | 0 | passes |
+| `hlv_train_lane`, thread 1 | 19,542 | 2,242 | -11.4 | +30.2 | +100.8 | -2.4 | 0 | fails |
+| `hlv_lookup` | 32,019 | 3,248 | +9.9 | +10.4 | +99.0 | -2.9 | 0 | fails hold |
+| `hlv_train_queue`, thread 0 | 3,911 | 535 | +14.6 | +8.9 | +101.8 | -17.4 | 0 | fails hold |
+| `hlv_train_queue`, thread 1 | 3,830 | 532 | +10.9 | +14.0 | +109.6 | -30.8 | 0 | fails hold |
+| `hlv_vpq` | 10,487 | 1,560 | -10.5 | +54.1 | +143.3 | -46.3 | 0 | fails |
+| `hlv_conf` | 8,004 | 865 | +15.7 | -19.3 | +116.9 | -65.4 | 0 | fails hold |
+| `hlv_table` (80 macros) | | | | | | | | not laid out |
 
-A unit marked "after global routing" was not routed in detail, because it
-already missed, and its figures are the worst setup and hold paths of the
-flow's global-routing report, both at WC.
+Every layout in the table has every net routed, every port with its own
+minimum and maximum delay, the reset timed and its tree within the balanced
+tree. The failing paths are listed in the Known issues.
 
 Every unit repairs setup and hold after clock tree synthesis in a hook of its
 own (`syn/hlv_cts_repair.tcl`), which may use the hold buffer cells that the
@@ -531,20 +542,15 @@ memory free for it.
 
 The engine has 56,041 cells at `HlvReplayCfgLayout` (the synthesis step of
 `make gls`), so `make pnr` lays out its units one at a time too, from the
-same flow configuration, SDC and kind of budget.
+same flow configuration, SDC and kind of budget. Only `hlv_replay_window`
+has a routed layout of the current RTL, made against the engine budget
+before its hold times, and checked against the current budgets. The other
+four units have not been laid out against the current budgets.
 
 | Unit | Cells | Area (um2) | Setup, WC | Hold, WC | Setup, BC | Hold, BC | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hlv_replay_token` | 3,166 | 385 | +9.4 | +21.9 | +155.0 | +22.2 | 0 | passes |
-| `hlv_replay_select` | 3,079 | 333 | +21.2 | +41.5 | +159.0 | +25.1 | 0 | passes |
-| `hlv_replay_ctx` | 8,216 | 1,078 | -37.6 | -9.5 | -0.9 | +29.2 | 0 | fails |
-| `hlv_replay_rename` | 24,442 | 2,751 | -0.7 | +34.1 | +144.3 | +37.9 | 0 | fails setup |
-| `hlv_replay_window` | | | -40.2 | -87.7 | | | | fails after global routing |
-
-In that layout `hlv_replay_rename` met setup and hold after global routing
-(+1.1 ps and +24.4 ps at WC), took 1 h 31 min in all and peaked at 12.6 GB,
-in the detailed routing, after which it missed setup at WC by 0.7 ps.
-`hlv_replay_window` was not routed in detail, because it already missed.
+| `hlv_replay_window` | 19,904 | 2,503 | +6.2 | -114.5 | +127.3 | -117.4 | 0 | fails hold |
+| `hlv_replay_token`, `hlv_replay_select`, `hlv_replay_ctx`, `hlv_replay_rename` | | | | | | | | not laid out |
 
 `hlv_replay_select`, `hlv_replay_token` and `hlv_replay_ctx` keep two tracks
 between pins, because on one track the pin placer put `clk_i` and `rst_ni`
@@ -563,9 +569,36 @@ delays that a zero-delay simulation does not have.
 - The second companion block, a memory-dependence predictor with
   store-to-load forwarding for a two-thread load-store queue, usable alone,
   is missing because it is not built yet.
-- `make pnr` fails. The figures in the Layout tables come from layouts
-  against earlier budgets, and no unit has been laid out against the current
-  budgets and hold times.
+- `make pnr` fails. Of the predictor's twelve layouts, five pass against
+  the current budgets. The misses, each a layout with 0 router DRC:
+  - `hlv_conf` misses BC hold by 65.4 ps on `counter_rd_row_o`, which its
+    receiver `hlv_table` needs held until 380 ps, 90 ps past the 290 ps of
+    a flop output.
+  - `hlv_vpq` misses BC hold by 46.3 ps from `wb_i` into `outcome_q`, and
+    WC setup by 10.5 ps into `outcome_q`, where the hold chain takes the
+    setup slack.
+  - `hlv_train_queue` misses BC hold by 17.4 ps (thread 0) and 30.8 ps
+    (thread 1) into `stage_entry_q`. These layouts were made against an
+    earlier budget, before the issue inputs behind logic outside the units
+    were held, and have not been laid out again.
+  - `hlv_train_lane` of thread 1 misses WC setup by 11.4 ps on
+    `victim_req_o[5]` and BC hold by 2.4 ps on `counter_rd_en_o[1]`.
+  - `hlv_lookup` misses BC hold by 2.9 ps into `lookup_rsp_o[72]`.
+  - `hlv_table` has not been laid out to a detailed route against the
+    current budgets, for lack of a machine with 20 GB free in the time.
+  - Of the engine, `hlv_replay_window` misses BC hold by 117.4 ps and WC hold
+    by 114.5 ps on flops that take late block-facing inputs (`free_o` of its
+    verdict stage, `vector_q`), and the other four units have not been laid
+    out against the current budgets.
+- The layouts in the Layout tables ran with two or four router and timing
+  threads and several units at once, and some of them were made against
+  earlier budgets and checked against the current ones (see Layout). `make pnr` lays out
+  every unit from scratch, one at a time with every core, so its figures
+  can differ by a few picoseconds.
+- A unit that passes a bit that a block input reaches straight through must
+  delay it by 20 ps at BC beyond its synthesized delay, because the
+  receiver's 20 ps spread is charged at every crossing rather than once per
+  path (design review L14).
 - An output that a block input reaches and that drives a block output port
   is timed for hold from its reference register with the tree taken at
   250 ps at both corners. Its paths from the unit's own flops are not
@@ -587,9 +620,6 @@ delays that a zero-delay simulation does not have.
 - The layout is signed off unit by unit only. The little logic of `hlv_top`
   and `hlv_train` outside the units, the flops of the walk wait counter
   included, is in no layout.
-- The layout figures come from runs of the same flow steps with four router
-  and timing threads (`NUM_CORES=4`) and several units at once, to fit the
-  machine's 24 GB. `make pnr` runs one unit at a time with every core.
 - The full-size block has 224 macros (about 52,800 um2 of the area in
   `make synth`), because each thread has its own copy of the meta and value
   arrays, and 305,029 cells. Most of the logic is the 64-bit datapath of
