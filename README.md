@@ -302,7 +302,7 @@ because that pass took 371 of the 400 s of its verilation.
 | `make coverage` | Runs `make test` with coverage on and checks line, branch and cover-point coverage of the RTL, and of the engine alone from its own tests |
 | `make mutants` | Applies the 60 deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, to copies of the RTL and runs their tests |
 | `make synth` | ASAP7 synthesis of both blocks at full size and 400 MHz, failing on a negative setup slack; `make synth SYNTH_TOPS=hlv_replay_top` synthesizes the engine alone |
-| `make budget` | Synthesizes both blocks at their layout configurations and writes the boundary time of every unit port to `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc` (see Layout) |
+| `make budget` | Synthesizes both blocks at their layout configurations and writes the boundary time and hold time of every unit port to `syn/budget_hlv_top.sdc` and `syn/budget_hlv_replay_top.sdc` (see Layout) |
 | `make model` | The Murphi models of the engine with rumur (Debian package `rumur`), outside CI |
 | `make pnr` | Layout of each unit of both blocks at `HlvCfgLayout` and `HlvReplayCfgLayout` with the stock OpenROAD flow, then the routing, DRC and two-corner timing check of `syn/pnr_check.sh` |
 | `make gls` | For each block, the tests on the RTL, then the X check and the directed test on its synthesized netlist at the layout configuration in Icarus Verilog (`GLS_BLOCKS=hlv_replay_top` runs the engine alone) |
